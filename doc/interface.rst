@@ -1,0 +1,425 @@
+=====================================
+Trelleborg-AE interface specification
+=====================================
+
+What is seen at the ports and registers of ``trl_top``, complete enough to verify from.
+Items marked *(not yet built)* are specified here and listed in the README's known issues.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Builds
+======
+
+One package parameter, ``trl_pkg::NUM_MODULES`` (N), selects the build; everything else derives
+from it. The small build is compiled with ``+define+TRL_BUILD_SMALL``.
+
+================================================  =======  =======  ==============
+item                                              large    small    formal packer
+================================================  =======  =======  ==============
+modules N                                         12       4        3
+MAC lanes (144 per module)                        1,728    576      --
+output lanes L, 16 bits per cycle                 4        2        1
+link capacity C = 160 L, bits per crossing        640      320      160
+guarantee G = floor(C / N)                        53       80       53
+latents that always fit K = floor((G - 28) / 6)   4        8        4
+context banks (N active + 1 staging)              13       5        --
+================================================  =======  =======  ==============
+
+Ports
+=====
+
+All inputs are sampled on the rising edge of ``clk_i``; all outputs are driven from flops.
+
+==================  =====  ===========  =====================================================
+port                dir    width        meaning
+==================  =====  ===========  =====================================================
+``clk_i``           in     1            400 MHz, ten cycles per 40 MHz bunch crossing
+``rst_ni``          in     1            active low; through the reset synchronizer, so the
+                                        internal reset follows ``rst_ni`` by 2 cycles. Hold low
+                                        for at least 4 cycles.
+``in_valid_i``      in     N            beat valid, per module
+``in_data_i``       in     N x 54       beat: code j of the beat at bits [9j+8 : 9j], j = 0..5
+``fc_strobe_i``     in     1            fast-command strobe, one per crossing on phase 0
+``fc_code_i``       in     8            fast-command code, valid with the strobe
+``lane_data_o``     out    L x 16       lane frame words, lane l at bits [16l+15 : 16l]
+``lane_sof_o``      out    1            high on phase 0 of every crossing that carries a frame
+``i2c_scl_i``       in     1            I2C clock, asynchronous *(engine not yet built)*
+``i2c_sda_i``       in     1            I2C data, asynchronous *(engine not yet built)*
+``i2c_sda_oe_o``    out    1            1 pulls SDA low (open drain) *(0 until the engine is
+                                        built)*
+``i2c_addr_i``      in     7            I2C target address, static strap
+``alarm_o``         out    1            OR of the ERR_STATUS sticky bits
+==================  =====  ===========  =====================================================
+
+Timing
+======
+
+Phase and crossings
+-------------------
+
+After reset the block is *unlocked*: inputs are ignored, ``lane_data_o`` is 0 and ``lane_sof_o``
+is 0. The first cycle with ``fc_strobe_i`` high locks the phase: that cycle is phase 0 of
+**crossing 0**, its code is acted on, and from then on the phase counts 0..9 and the crossing
+number by one at every phase 0. Cycle (k, p) below means phase p of crossing k. The lock holds
+until the next reset.
+
+Module m's frame of **aligned crossing** t is the one that arrived in crossing
+t - ALIGN_DELAY[m]. Every module's packet of aligned crossing t leaves in the lane frame sent
+during crossing **t + 6**, always: no stage waits, stalls or queues. The block has no
+backpressure.
+
+Hand-over schedule
+------------------
+
+Frame of aligned crossing t (arrival a = t - ALIGN_DELAY[m]):
+
+===================  ===================  ==================================================
+cycle                unit                 work
+===================  ===================  ==================================================
+(a, 0..7)            port                 beat b on phase b, ``in_valid_i[m]`` high
+(a, b+1)             trl_in               beat b written into ring slot a mod 16
+(t+1, 1)             trl_in               frame metadata stamped (fast-command event, module
+                                          state, CTRL)
+(t+1, b)             trl_in               beat b read from slot (t - ALIGN_DELAY[m]) mod 16
+(t+2, 1)             trl_in -> trl_mac    48 activations per module (``trl_act_if.valid``)
+(t+2, 2)..(t+3, 1)   trl_mac              layer 1: context rows 0..9 on the layer-1 view
+(t+3, 5)..(t+4, 4)   trl_mac              layer 2: rows 3..9, 0, 1, 2 on the layer-2 view;
+                                          threshold read with row 9 at (t+4, 1)
+(t+4, 9)             trl_mac -> trl_fmt   latents and threshold (``trl_lat_if.valid``)
+(t+5, 1)             trl_fmt -> trl_pack  packet descriptors (``trl_desc_if.valid``)
+(t+6, 0..9)          port                 lane frame words, ``lane_sof_o`` on phase 0
+===================  ===================  ==================================================
+
+At ALIGN_DELAY 15 the slot read in crossing t+1 is rewritten in the same crossing; every beat is
+read at phase b before its overwrite at phase b+1.
+
+Register writes and state changes
+---------------------------------
+
+A register write whose request cycle is on phases 0..8 of crossing j is in force from aligned
+crossing j on; one requested on phase 9, from aligned crossing j+1 on. "In force from aligned
+crossing j" means: every frame, BC value and fast command of aligned crossing k >= j uses the new
+value, every one of k < j the old. (Internally, writes commit at the end of phase 9 and each
+aligned crossing k is processed with the values in force during crossing k+1.)
+
+The module state (quarantined, staging select) of frame t is the state at phase 1 of crossing t+1.
+
+A read returns the value in force, so a read in the crossing of a write still returns the old
+value. Only one write may be pending: a write requested while an earlier accepted write has not
+yet committed is refused with WRITE_BUSY. Clears of ERR_STATUS, ERR_CODE and the counters are
+not configuration: they act at once, and the next read sees them. Writes requested before the
+lock commit at once.
+
+Input
+=====
+
+A beat is 6 nine-bit codes; cell c = 6b + j is code j of beat b. A beat with ``in_valid_i[m]``
+low on phase b (0..7) is stored as six zero codes, and the arrival is counted once in
+FRAME_ERR_CNT[m]. ``in_valid_i`` on phases 8 and 9 is ignored. A ring slot not written since
+reset reads as zero codes (no count); a slot counts as written once beat 7 of its arrival is
+written, at (a, 8). Inputs before the lock are ignored; the beat on the locking cycle is beat 0
+of crossing 0. A crossing with no beats at all is an arrival with eight missing beats.
+
+When a TEST command is in force for aligned crossing t, every module's frame t uses the 48 codes
+of TEST_PATTERN instead of the ring contents.
+
+Arithmetic
+==========
+
+Code and activation
+-------------------
+
+Code c: e = c[8:5], m = c[4:0]; value v = m if e = 0, else (32 + m) << (e - 1) (20 bits).
+
+Activation of cell c of module m, with ped, gain = CAL[m][c] and s = 9 + SHIFT_IN[m]:
+
+    d = max(v - ped, 0);  p = d * gain;  act = min((p + 2^(s-1)) >> s, 255)
+
+Map
+---
+
+Cells fill three 4 x 4 quadrants of the 8 x 8 map; the quadrant of rows 4..7, columns 4..7 is zero.
+With q = c div 16, k = c mod 16: row = k div 4 + 4 [q = 2], column = k mod 4 + 4 [q = 1].
+
+=====  ============  ============
+row    col 0..3      col 4..7
+=====  ============  ============
+0..3   cells 0..15   cells 16..31
+4..7   cells 32..47  zero
+=====  ============  ============
+
+(cell 0 at (0, 0), cell 3 at (0, 3), cell 4 at (1, 0), cell 16 at (0, 4), cell 32 at (4, 0).)
+
+Neuron arithmetic
+-----------------
+
+Every neuron: pre = bias + sum of (8-bit unsigned input x 6-bit signed weight), a 20-bit signed
+sum that cannot overflow under the commit range check. Then ReLU, round half up and shift in
+unsigned arithmetic, saturate:
+
+    a = max(pre, 0);  y = a if sh = 0, else (a + 2^(sh-1)) >> sh
+
+Layer 1 output is min(y, 255) with sh = SHIFT_L1; a latent is min(y, 63) with sh = SHIFT_L2.
+
+Layer 1: filter f (0..3), output position (oy, ox) (0..3 each), tap r = 3 dy + dx (0..8):
+input map position (2 oy + dy, 2 ox + dx); a position with row or column 8 is zero ('same'
+padding, stride 2). Output index i = 16 f + 4 oy + ox.
+
+    pre1[i] = bias[f] + sum over r of w1[r][f] * map[2 oy + dy][2 ox + dx]
+
+Layer 2: latent n (0..11): pre2[n] = bias[4 + n] + sum over i = 0..63 of w2[n][i] * out1[i].
+
+Double-precision path (model only): the same network on reals with no rounding: act = min(d *
+gain / 2^s, 255), out1 = min(max(pre1, 0) / 2^SHIFT_L1, 255), latent = min(max(pre2, 0) /
+2^SHIFT_L2, 63).
+
+Context bank and image
+======================
+
+A bank is 10 rows x 18 words; a word is 32 data bits and 7 check bits. The context image is the
+180 data words in row-major order (word index 18 r + w), 720 bytes, each word little-endian. Its
+CRC-32 is that of IEEE 802.3 as zlib computes it (reflected polynomial 0xEDB88320, initial and
+final XOR 0xFFFFFFFF) over the 720 bytes.
+
+=========  ======================================================================
+word w     contents of row r
+=========  ======================================================================
+0          layer-1 weights of tap r: slot f = w1[r][f], f = 0..3; slot 4 zero;
+           row 9 all zero
+1..16      layer-2 weights of phase r, one per layer-2 lane: lane j = 5 (w - 1) + s
+           in slot s
+17         parameter word r (below)
+=========  ======================================================================
+
+Weight slot s (0..4) of a word is bits [6s+5 : 6s], two's complement; bits [31:30] are reserved.
+
+Layer-2 lane schedule (the constant table of trl_mac): MAC k = 10 j + r runs on lane j at row r;
+for k < 768 it is neuron n = k div 64, input i = k mod 64. So w2[n][i] is stored at row
+(64 n + i) mod 10, word 1 + (64 n + i) div 50, slot ((64 n + i) div 10) mod 5. Slots with
+k >= 768 (lane 76 at rows 8 and 9, lanes 77..79 at every row) are unused and zero. A lane's ten
+MACs cover at most two neurons.
+
+=========  ============================================================
+param r    contents
+=========  ============================================================
+0..7       [15:0] bias[2r], [31:16] bias[2r+1], 16-bit two's complement;
+           bias[0..3] layer-1 filters, bias[4..15] latents 0..11
+8          [3:0] SHIFT_L1, [7:4] SHIFT_L2, [31:8] reserved
+9          [5:0] THRESHOLD, [31:6] reserved
+=========  ============================================================
+
+Commit range check *(not yet built)*: every weight in [-31, 31], every bias in [-16384, 16383],
+reserved bits and unused slots zero. Shifts are 0..15 by their width.
+
+SECDED code
+-----------
+
+Codeword = {check[6:0], data[31:0]}. Column h_i of data bit i is the i-th 7-bit value of
+weight 3 in ascending order: 7, 11, 13, 14, 19, 21, 22, 25, 26, 28, 35, 37, 38, 41, 42, 44, 49,
+50, 52, 56, 67, 69, 70, 73, 74, 76, 81, 82, 84, 88, 97, 98. Check bit j is the XOR of the data
+bits i whose h_i has bit j set. The all-zero codeword is valid. Decoding, with syndrome S =
+stored check XOR check of stored data: S = 0 clean; S of weight 1 a check-bit error (data
+correct, counted as corrected); S = h_i data bit i flipped and corrected; any other S
+uncorrectable.
+
+Streams and selects
+-------------------
+
+Every bank streams row (phase - 2) mod 10 through its decoders on every cycle. A frame reads
+its own bank, or the staging bank when its metadata select is set **and** the triplicated commit
+state names its module as target. Frame t reads:
+
+* layer-1 view, cycles (t+2, 2)..(t+3, 1): word 0 of every row, parameter words of rows 0, 1, 8;
+* layer-2 view, cycles (t+3, 5)..(t+4, 4): words 1..16 of every row, parameter words of rows
+  2..9.
+
+The frame is *poisoned* if any word it reads is uncorrectable and *corrected* if any is
+corrected. A poisoned frame's packet is header only with Q set.
+
+Reset and module state
+----------------------
+
+After reset every bank is written with zero codewords (one row per cycle over all banks) and
+every module is quarantined. A quarantined frame's packet is header only with Q set. Releasing a
+module (at SWAP) and the commit FSM are *(not yet built)*; tests set the module state by the
+test access below.
+
+Fast commands and bunch counter
+===============================
+
+One code per crossing with ``fc_strobe_i`` on phase 0. A strobe on another phase after the lock
+is counted in FC_PHASE_ERR_CNT and ignored. A code outside the table is counted in
+FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe means IDLE.
+A command arriving in crossing k acts on aligned crossing k.
+
+==============  =======  ======================================================================
+command         code     effect on aligned crossing k
+==============  =======  ======================================================================
+IDLE            0xA5     none
+BCR             0xAA     BC(k) = BCR_VALUE
+RESYNC          0x96     packer start s = 0 and every level bit A = 0 for crossing k
+TEST            0xF0     every module's frame k uses TEST_PATTERN
+LINK_RESET      0x55     lane frames of aligned crossings k .. k + TRAIN_LEN - 1 carry
+                         TRAIN_WORD; a LINK_RESET inside the window restarts it; TRAIN_LEN 0
+                         gives none
+==============  =======  ======================================================================
+
+BC (12 bits): BC(0) = 0 unless a BCR arrives in crossing 0; BC(k+1) = 0 if BC(k) + 1 >=
+ORBIT_LEN, else BC(k) + 1; a BCR overrides. An **orbit boundary** is a crossing with BC = 0.
+
+Packets and lane frame
+======================
+
+Packet
+------
+
+Per module and frame: n latents survive zero suppression (latent > THRESHOLD); their rank is the
+position in value-descending order, lower index first on ties.
+
+==========  =======  =================================================================
+field       bits     contents, sent MSB first
+==========  =======  =================================================================
+header      16       [15:12] module, [11:3] BC[8:0], [2] T truncated, [1] Q quarantined
+                     or poisoned, [0] C corrected
+presence    12       bit n set when latent n is sent (absent when Q)
+latents     6 each   kept latents in ascending index order (absent when Q)
+==========  =======  =================================================================
+
+Length L = 16 when Q, else 28 + 6 n (at most 100). T = 0 when Q. C = CTRL.REPORT_CORRECTED and
+the frame was corrected, in header-only packets too; with REPORT_CORRECTED clear, single-bit
+upsets change no output bit. Every word of the bank counts for the flags, unused slots and row 9
+word 0 included; an uncorrectable word is used as read, so a poisoned frame's latents mean
+nothing, but only its header is sent.
+
+Packer
+------
+
+Per crossing, for each module m:
+
+1. L_m <= G: sent whole, used_m = L_m, x_m = 0. Otherwise m is *overloaded*: used_m = 28 + 6 K,
+   and it wants x_m = n_m - K more latents.
+2. R = C - sum used_m; q = floor(R / 6) quanta of one latent each.
+3. Full rounds: the largest level l with sum over m of min(x_m, l) <= q; every module gets
+   min(x_m, l) quanta. p = q - that sum quanta are left. P = the modules with x_m > l (still
+   wanting).
+4. Partial round (when P is not empty): the p quanta go to modules of P, first those with level
+   bit A = 0, then those with A = 1, each group in rotated order s, s+1, ..., N-1, 0, ..., s-1.
+5. Level update: if P is empty or p = 0, nothing changes. Else every module of P adds one to A
+   if it won; then, if no module of P is at 0, every module of P drops by one; every module
+   outside P gets A = 0. (Clearing A when P is empty would leave only the rotation to break
+   ties, which favours module m over m+1 in N-1 of N crossings.)
+6. s advances by one (mod N) every crossing. RESYNC on crossing k makes s = 0 and every A = 0
+   before crossing k is allocated. After reset s = 0 and A = 0 for aligned crossing 0.
+7. A module granted g quanta sends its K + g highest-ranked latents; if that drops any, T is set.
+
+The packer runs on every aligned crossing, training ones included.
+
+Lane frame
+----------
+
+The frame is the packets in module order 0..N-1, concatenated from frame bit 0, zero-filled to
+C bits. Frame word w is frame bits 16 w .. 16 w + 15, frame bit 16 w in word bit 15. In crossing
+t + 6, lane l carries word p L + l on phase p. A training frame carries TRAIN_WORD (0xC35A) in
+every word and its packets are dropped (TRAIN_DROP_CNT counts one per training frame).
+
+Registers
+=========
+
+32-bit registers at word-aligned 16-bit byte addresses, little-endian over I2C *(engine not yet
+built)*. Reserved bits read 0 and are ignored on write. All configuration is in triplicated,
+self-correcting registers.
+
+======================  ==================  ====  ==============================================  =================
+address                 name                acc.  fields                                          reset
+======================  ==================  ====  ==============================================  =================
+0x0000                  ID                  RO    0x54524C31                                      --
+0x0004                  BUILD               RO    [7:0] N, [11:8] L, [31:16] C                    --
+0x0008                  CTRL                RW    [0] REPORT_CORRECTED                            0
+0x000C                  ORBIT_LEN           RW    [11:0]                                          3564
+0x0010                  BCR_VALUE           RW    [11:0]                                          0
+0x0014                  TRAIN_LEN           RW    [7:0]                                           16
+0x0018                  ERR_STATUS          W1C   sticky bits, below                              0
+0x001C                  ERR_CODE            RC    [7:0] first error code, [31:16] its address     0
+0x0020                  FC_STATUS           RO    [0] locked                                      0
+0x0024                  MOD_STATE           RO    [N-1:0] quarantined, [N+15:16] staging select   quarantined all 1
+0x0040 + 4k, k = 0..15  TEST_PATTERN        RW    codes 3k, 3k+1, 3k+2 at [8:0], [17:9], [26:18]  0
+0x0080                  CTX_CMD             WO    *(not yet built)*
+0x0084                  CTX_STATUS          RO    *(not yet built)*
+0x0088                  STAGE_CRC           RW    *(not yet built)*
+0x0100 + 4m             ALIGN_DELAY         RW    [3:0]; written only while m is quarantined      0
+0x0140 + 4m             SHIFT_IN            RW    [3:0]                                           0
+0x0200 + 4m             FRAME_ERR_CNT       RC    [15:0]                                          0
+0x0240 + 4m             CORR_CNT            RC    *(not yet built)*
+0x0280 + 4m             UNCORR_CNT          RC    *(not yet built)*
+0x02C0                  FC_CODE_ERR_CNT     RC    [15:0]                                          0
+0x02C4                  FC_PHASE_ERR_CNT    RC    [15:0]                                          0
+0x02C8                  TRAIN_DROP_CNT      RC    [15:0], training frames                         0
+0x02CC                  VOTER_MISMATCH_CNT  RC    [15:0], cycles with a mismatch                  0
+0x02D0                  WDOG_TRIP_CNT       RC    *(not yet built)*
+0x02D4                  WDOG_LAST           RO    *(not yet built)*
+0x1000 + 0x100 m + 4c   CAL                 RW    [9:0] PEDESTAL, [25:16] GAIN (512 = 1.0)        ped 0, gain 512
+0x4000 + 0x400 b + 4w   CTX_WIN             RW    bank b word w *(not yet built)*
+0x7C00 + 4w             STAGE_WIN           RW    staging word w *(not yet built)*
+======================  ==================  ====  ==============================================  =================
+
+RO: write refused (ERR_READ_ONLY). W1C: write 1 to clear a bit. RC: any write clears. Counters
+are 16-bit, saturating, triplicated. An address not in the table, or marked *(not yet built)*,
+is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and records
+ERR_READ_RESERVED.
+
+Refusals
+--------
+
+A refused write changes nothing, answers ``rsp_ok`` = 0 with its code (NACK on I2C), sets
+ERR_STATUS.REG and, if ERR_CODE is 0, captures code and address in ERR_CODE. Codes:
+
+======  =====================  ===========================================================
+code    name                   cause
+======  =====================  ===========================================================
+0x01    RESERVED_ADDR          write to a reserved address
+0x02    READ_ONLY              write to a read-only register
+0x03    ALIGN_ACTIVE           ALIGN_DELAY write to a module that is not quarantined
+0x04    WRITE_BUSY             a second write requested in the same crossing
+0x05    PARTIAL_STOP           partial word at STOP *(not yet built)*
+0x06    PARTIAL_RSTART         partial word at repeated START *(not yet built)*
+0x07    BANK_ACTIVE            write to an active context bank *(not yet built)*
+0x08    STAGE_CLOSED           staging write outside LOADING *(not yet built)*
+0x09    CMD_REFUSED            CTX_CMD not allowed in the present state *(not yet built)*
+0x0A    READ_RESERVED          read of a reserved address (returns 0)
+0x10    CHECK_UNCORR           *(not yet built)* commit check: uncorrectable staging word
+0x11    CHECK_CRC              *(not yet built)* commit check: CRC-32 differs from STAGE_CRC
+0x12    CHECK_RANGE            *(not yet built)* commit check: range
+0x13    ABORT_CMD              *(not yet built)*
+0x14    ABORT_QUAR             *(not yet built)*
+0x15    ABORT_UNCORR           *(not yet built)*
+0x16    POISON_SWAPPED         *(not yet built)*
+0x20    WATCHDOG               *(not yet built)*
+0x21    I2C_TIMEOUT            *(not yet built)*
+======  =====================  ===========================================================
+
+ERR_STATUS bits: [0] REG refusal, [1] FC invalid or off-phase command, [2] FRAME missing beat,
+[3] VOTER mismatch, [4] UNCORR, [5] COMMIT, [6] WDOG, [7] I2C (4..7 *not yet built*).
+``alarm_o`` is their OR. Events before the post-reset clear is done raise nothing.
+
+Register bus
+------------
+
+Inside ``trl_i2c`` the bus engine drives the register file through ``trl_reg_if`` (instance
+``reg_bus``): a request (``req_valid`` one cycle, ``req_write``, ``req_addr``, ``req_wdata``)
+gets one response (``rsp_valid`` one cycle, ``rsp_ok``, ``rsp_err``, ``rsp_rdata``) within 4
+cycles; the next request waits for it. A read returns the value in force.
+
+Test access
+===========
+
+Until the I2C engine and the commit FSM exist, tests reach the block by these hierarchical
+names (a backdoor; each test that uses it says so):
+
+* register bus: force ``trl_top.u_i2c.reg_bus.req_*`` for one cycle, read ``rsp_*``;
+* bank b (0..N-1 own banks, N staging), row r, word w: ``trl_top.u_ctx.g_bank[b].u_bank.mem_q[18 r + w]``,
+  a 39-bit codeword {check, data};
+* module state: ``trl_top.u_ctx.u_quarantine.copy_q[i]`` and ``trl_top.u_ctx.u_sel_staging.copy_q[i]``,
+  i = 0..2, N bits each, bit m for module m; write all three copies;
+* reset clear done: ``trl_top.u_ctx.clear_done``.

@@ -1,0 +1,15 @@
+// Timing from trl_fc to every unit: phase, crossing slot and the per-crossing fast-command event.
+interface trl_timing_if;
+  import trl_pkg::*;
+
+  logic                  locked;      // phase locked by the first strobe after reset
+  logic [PHASE_BITS-1:0] phase;       // 0..9, 0 on the cycle of the locking strobe
+  logic                  xing_start;  // locked && phase == 0
+  logic [SLOT_BITS-1:0]  xing_slot;   // current crossing number mod 16 (crossing 0 = lock)
+  // Event of aligned crossing k, held from phase 1 of crossing k+1 to phase 0 of crossing k+2.
+  // report_corrected is left 0 here; trl_in fills it from CTRL at the stamp.
+  xing_meta_t            evt;
+
+  modport fc(output locked, output phase, output xing_start, output xing_slot, output evt);
+  modport unit(input locked, input phase, input xing_start, input xing_slot, input evt);
+endinterface
