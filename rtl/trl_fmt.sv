@@ -1,0 +1,152 @@
+// Packet descriptors (stage S4): zero suppression, latent ranks, latent count and packet length.
+// Two register stages: presence and ranks from the latents of (t+4, 9), then the length.
+module trl_fmt
+  import trl_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+          trl_timing_if.unit timing,
+          trl_lat_if.dst     lat,
+          trl_desc_if.src    desc
+);
+  localparam int unsigned LAT_PHASE = CYCLES_PER_XING - 1;  // trl_lat_if.valid
+  localparam int unsigned DESC_PHASE = 1;  // trl_desc_if.valid, one crossing later
+  localparam logic [LEN_BITS-1:0] HDR_LEN = LEN_BITS'(HDR_BITS);
+  localparam logic [LEN_BITS-1:0] BASE_LEN = LEN_BITS'(BASE_PKT_BITS);
+
+  typedef logic [NUM_LATENTS-1:0][LATENT_BITS-1:0] latents_t;
+
+  // Balanced popcount of the 12 latent flags: full adders on triples, then a two-level sum.
+  function automatic logic [COUNT_BITS-1:0] popcount12(input logic [NUM_LATENTS-1:0] bits);
+    logic [1:0] triple[4];
+    for (int i = 0; i < 4; i++) begin
+      triple[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
+    end
+    return (COUNT_BITS'(triple[0]) + COUNT_BITS'(triple[1])) +
+        (COUNT_BITS'(triple[2]) + COUNT_BITS'(triple[3]));
+  endfunction
+
+  // ---------------------------------------------------------------- stage 1: presence, ranks
+  logic                                                         s1_valid_q;
+  latents_t   [NUM_MODULES-1:0]                                 s1_latent_q;
+  logic       [NUM_MODULES-1:0][NUM_LATENTS-1:0]                s1_present_d;
+  logic       [NUM_MODULES-1:0][NUM_LATENTS-1:0]                s1_present_q;
+  logic       [NUM_MODULES-1:0][NUM_LATENTS-1:0][RANK_BITS-1:0] s1_rank_d;
+  logic       [NUM_MODULES-1:0][NUM_LATENTS-1:0][RANK_BITS-1:0] s1_rank_q;
+  logic       [NUM_MODULES-1:0][ COUNT_BITS-1:0]                s1_count_q;
+  logic       [NUM_MODULES-1:0]                                 s1_header_only_q;
+  logic       [NUM_MODULES-1:0]                                 s1_c_flag_q;
+  xing_meta_t                                                   s1_xmeta_q;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      for (int n = 0; n < NUM_LATENTS; n++) begin
+        s1_present_d[m][n] = lat.latent[m][n] > lat.threshold[m];
+      end
+      for (int n = 0; n < NUM_LATENTS; n++) begin
+        logic [NUM_LATENTS-1:0] above;  // present latents ranked above n
+        for (int j = 0; j < NUM_LATENTS; j++) begin
+          // larger value, or equal value and lower index
+          if (j < n) begin
+            above[j] = s1_present_d[m][j] && lat.latent[m][j] >= lat.latent[m][n];
+          end else if (j > n) begin
+            above[j] = s1_present_d[m][j] && lat.latent[m][j] > lat.latent[m][n];
+          end else begin
+            above[j] = 1'b0;
+          end
+        end
+        s1_rank_d[m][n] = s1_present_d[m][n] ? RANK_BITS'(popcount12(above)) : '0;  // absent: 0
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= lat.valid;
+    end
+  end
+
+  // datapath: loaded with the valid, never read without it
+  always_ff @(posedge clk_i) begin
+    if (lat.valid) begin
+      s1_latent_q  <= lat.latent;
+      s1_present_q <= s1_present_d;
+      s1_rank_q    <= s1_rank_d;
+      s1_xmeta_q   <= lat.xmeta;
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        s1_count_q[m]       <= popcount12(s1_present_d[m]);
+        s1_header_only_q[m] <= lat.fmeta[m].quarantined || lat.fmeta[m].poison;
+        s1_c_flag_q[m]      <= lat.xmeta.report_corrected && lat.fmeta[m].corrected;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- stage 2: length
+  pkt_desc_t  [NUM_MODULES-1:0] s2_desc_d;
+  pkt_desc_t  [NUM_MODULES-1:0] s2_desc_q;
+  logic                         s2_valid_q;
+  xing_meta_t                   s2_xmeta_q;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      s2_desc_d[m].latent = s1_latent_q[m];
+      s2_desc_d[m].present = s1_present_q[m];
+      s2_desc_d[m].rank = s1_rank_q[m];
+      s2_desc_d[m].count = s1_count_q[m];
+      s2_desc_d[m].header_only = s1_header_only_q[m];
+      s2_desc_d[m].c_flag = s1_c_flag_q[m];
+      s2_desc_d[m].len = s1_header_only_q[m] ? HDR_LEN :
+          BASE_LEN + LEN_BITS'(LATENT_BITS) * LEN_BITS'(s1_count_q[m]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_desc_q  <= s2_desc_d;
+      s2_xmeta_q <= s1_xmeta_q;
+    end
+  end
+
+  assign desc.valid = s2_valid_q;
+  assign desc.desc  = s2_desc_q;
+  assign desc.xmeta = s2_xmeta_q;
+
+`ifndef SYNTHESIS
+  a_lat_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lat.valid |-> timing.locked && timing.phase == PHASE_BITS'(LAT_PHASE))
+  else $error("trl_fmt: latents outside phase %0d", LAT_PHASE);
+
+  a_desc_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc.valid |-> timing.locked && timing.phase == PHASE_BITS'(DESC_PHASE))
+  else $error("trl_fmt: descriptors outside phase %0d", DESC_PHASE);
+
+  // ranks of the present latents are 0 .. count-1, each once
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_rank_check
+    for (genvar n = 0; n < NUM_LATENTS; n++) begin : g_latent
+      a_rank_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          desc.valid && desc.desc[m].present[n] |-> desc.desc[m].rank[n] < desc.desc[m].count)
+      else $error("trl_fmt: module %0d latent %0d rank out of range", m, n);
+      for (genvar j = n + 1; j < NUM_LATENTS; j++) begin : g_pair
+        a_rank_unique :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            desc.valid && desc.desc[m].present[n] && desc.desc[m].present[j]
+            |-> desc.desc[m].rank[n] != desc.desc[m].rank[j])
+        else $error("trl_fmt: module %0d latents %0d and %0d share a rank", m, n, j);
+      end
+    end
+  end
+`endif
+endmodule

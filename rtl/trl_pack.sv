@@ -1,0 +1,122 @@
+// Fair link packer (stages S5, S6): allocation, truncation, frame assembly, lane striping and
+// training frames. Descriptors of aligned crossing t at (t+5, 1); lane words in crossing t+6.
+//
+//   phase   1        2       3    4       5         6       7        8        9    next 0..9
+//   alloc   x, sums  R, S(l) q    level   partial
+//   frame                                           trunc   offsets  packets
+//   lane    every cycle: locate the words of phase p + 2, cut those of p + 1  words out
+module trl_pack
+  import trl_pkg::*;
+(
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+           trl_timing_if.unit                                timing,
+           trl_desc_if.dst                                   desc,
+    output logic              [NUM_LANES-1:0][LANE_BITS-1:0] lane_data_o,
+    output logic                                             lane_sof_o,
+           trl_health_if.pack                                health
+);
+  localparam int unsigned PH_CAPTURE = 1;  // trl_desc_if.valid
+  localparam int unsigned OFFSET_BITS = $clog2(LINK_BITS + 1);
+  localparam int unsigned BC_FIELD_BITS = 9;
+
+  // one stage enable per phase; the schedule is fixed, validity travels with the data
+  logic [CYCLES_PER_XING-1:0] ph;
+  always_comb begin
+    for (int k = 0; k < CYCLES_PER_XING; k++) begin
+      ph[k] = timing.locked && timing.phase == PHASE_BITS'(k);
+    end
+  end
+
+  // ---------------------------------------------------------------- capture, held one crossing
+  pkt_desc_t [  NUM_MODULES-1:0] cap_desc_q;
+  logic                          cap_valid_q;  // a frame: descriptors came and xmeta.valid
+  logic                          cap_resync_q;
+  logic                          cap_train_q;
+  logic      [BC_FIELD_BITS-1:0] cap_bc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cap_valid_q  <= 1'b0;
+      cap_resync_q <= 1'b0;
+      cap_train_q  <= 1'b0;
+    end else if (ph[PH_CAPTURE]) begin
+      cap_valid_q  <= desc.valid && desc.xmeta.valid;
+      cap_resync_q <= desc.valid && desc.xmeta.resync;
+      cap_train_q  <= desc.valid && desc.xmeta.train;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ph[PH_CAPTURE]) begin
+      cap_desc_q <= desc.desc;
+      cap_bc_q   <= desc.xmeta.bc[BC_FIELD_BITS-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------- allocation
+  logic [NUM_MODULES-1:0]                 overloaded;
+  logic [NUM_MODULES-1:0][COUNT_BITS-1:0] want;
+  logic [NUM_MODULES-1:0][COUNT_BITS-1:0] grant;
+
+  trl_pack_alloc u_alloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ph_i        (ph),
+      .desc_i      (desc.desc),
+      .valid_i     (cap_valid_q),
+      .resync_i    (cap_resync_q),
+      .overloaded_o(overloaded),
+      .want_o      (want),
+      .grant_o     (grant),
+      .mismatch_o  (health.mismatch_pack)
+  );
+
+  // ---------------------------------------------------------------- packets
+  logic [NUM_MODULES-1:0][ OFFSET_BITS-1:0] offset;
+  logic [OFFSET_BITS-1:0]                   total;
+  logic [NUM_MODULES-1:0][MAX_PKT_BITS-1:0] packet;
+
+  trl_pack_frame u_frame (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ph_i        (ph),
+      .desc_i      (cap_desc_q),
+      .bc_i        (cap_bc_q),
+      .valid_i     (cap_valid_q),
+      .overloaded_i(overloaded),
+      .want_i      (want),
+      .grant_i     (grant),
+      .offset_o    (offset),
+      .total_o     (total),
+      .packet_o    (packet)
+  );
+
+  // ---------------------------------------------------------------- lanes
+  trl_pack_lane u_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ph_i         (ph),
+      .phase_i      (timing.phase),
+      .frame_valid_i(cap_valid_q),
+      .frame_train_i(cap_train_q),
+      .offset_i     (offset),
+      .total_i      (total),
+      .packet_i     (packet),
+      .lane_data_o  (lane_data_o),
+      .lane_sof_o   (lane_sof_o),
+      .train_drop_o (health.train_drop)
+  );
+
+  // the packer needs no TEST flag, CTRL bit or BC[11:9]
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_xmeta;
+  assign unused_xmeta = ^{desc.xmeta.test, desc.xmeta.report_corrected, desc.xmeta.bc[BC_BITS-1:BC_FIELD_BITS]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_desc_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc.valid |-> ph[PH_CAPTURE])
+  else $error("trl_pack: descriptors outside phase %0d", PH_CAPTURE);
+`endif
+endmodule

@@ -1,0 +1,337 @@
+// Packer allocation (stage S5, phases 1..5): guarantee, remainder quanta, closed-form water-fill
+// level and the partial round by level bit A and rotating start s (both triplicated).
+module trl_pack_alloc
+  import trl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [CYCLES_PER_XING-1:0] ph_i,  // ph_i[k]: locked and phase k
+    input pkt_desc_t [NUM_MODULES-1:0] desc_i,  // live descriptors on phase 1
+    input logic valid_i,  // frame of a valid crossing
+    input logic resync_i,  // RESYNC on this crossing
+    output logic [NUM_MODULES-1:0] overloaded_o,  // L > G, from phase 2
+    output logic [NUM_MODULES-1:0][COUNT_BITS-1:0] want_o,  // x, from phase 2
+    output logic [NUM_MODULES-1:0][COUNT_BITS-1:0] grant_o,  // g, from phase 6
+    output logic mismatch_o
+);
+  // Schedule: the register stage loaded at the end of each phase.
+  localparam int unsigned PH_GROUP = 1;  // overload, want, group sums
+  localparam int unsigned PH_TOTAL = 2;  // remainder R, fill sums S(l)
+  localparam int unsigned PH_QUANTA = 3;  // q = floor(R / 6)
+  localparam int unsigned PH_LEVEL = 4;  // full-round level, spare p, wanting set P, order
+  localparam int unsigned PH_PARTIAL = 5;  // partial round, grants, A and s update
+
+  localparam int unsigned GROUP_SIZE = 4;  // operands per adder tree in the first stage
+  localparam int unsigned NUM_GROUPS = (NUM_MODULES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int unsigned MAX_WANT = NUM_LATENTS - KEEP_MIN;  // largest x
+  localparam int unsigned SUM_BITS = $clog2(LINK_BITS + 1);
+  localparam int unsigned FILL_BITS = $clog2(NUM_MODULES * MAX_WANT + 1);
+  localparam int unsigned QUANTA_BITS = $clog2(LINK_BITS / LATENT_BITS + 1);
+  localparam int unsigned CMP_BITS = (FILL_BITS > QUANTA_BITS) ? FILL_BITS : QUANTA_BITS;
+  localparam int unsigned ORDER_BITS = $clog2(NUM_LATENTS + 1);  // popcount of up to 12 modules
+  localparam logic [LEN_BITS-1:0] GUARANTEE = LEN_BITS'(GUARANTEE_BITS);
+  localparam logic [LEN_BITS-1:0] USED_OVERLOADED = LEN_BITS'(BASE_PKT_BITS + LATENT_BITS * KEEP_MIN);
+
+  // Constant divisor: floor(R / 6) = (R * 683) >> 12, exact for every R up to C (checked below).
+  localparam int unsigned DIV6_MUL = 683;
+  localparam int unsigned DIV6_SHIFT = 12;
+  localparam int unsigned PRODUCT_BITS = SUM_BITS + $clog2(DIV6_MUL + 1);
+
+  function automatic bit div6_exact();
+    for (int unsigned r = 0; r <= LINK_BITS; r++) begin
+      if ((r * DIV6_MUL) >> DIV6_SHIFT != r / LATENT_BITS) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!div6_exact()) begin : g_div6_range
+    $error("trl_pack_alloc: (R * %0d) >> %0d is not floor(R / 6) up to C", DIV6_MUL, DIV6_SHIFT);
+  end
+  if (KEEP_MIN >= NUM_LATENTS || NUM_MODULES > NUM_LATENTS) begin : g_build_range
+    $error("trl_pack_alloc: build outside the allocation's range");
+  end
+
+  // Balanced popcount of up to 12 flags (wider inputs are not used).
+  function automatic logic [ORDER_BITS-1:0] popcount12(input logic [NUM_LATENTS-1:0] bits);
+    logic [1:0] triple[4];
+    for (int i = 0; i < 4; i++) begin
+      triple[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
+    end
+    return (ORDER_BITS'(triple[0]) + ORDER_BITS'(triple[1])) +
+        (ORDER_BITS'(triple[2]) + ORDER_BITS'(triple[3]));
+  endfunction
+
+  // ---------------------------------------------------------------- phase 1: overload, group sums
+  logic [NUM_MODULES-1:0]                                ovl_d;
+  logic [NUM_MODULES-1:0][COUNT_BITS-1:0]                want_d;
+  logic [NUM_MODULES-1:0][  LEN_BITS-1:0]                used_d;
+  logic [ NUM_GROUPS-1:0][  SUM_BITS-1:0]                used_grp_d;
+  logic [ NUM_GROUPS-1:0][    MAX_WANT:1][FILL_BITS-1:0] fill_grp_d;  // per level l
+  logic [NUM_MODULES-1:0]                                ovl_q;
+  logic [NUM_MODULES-1:0][COUNT_BITS-1:0]                want_q;
+  logic [ NUM_GROUPS-1:0][  SUM_BITS-1:0]                used_grp_q;
+  logic [ NUM_GROUPS-1:0][    MAX_WANT:1][FILL_BITS-1:0] fill_grp_q;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      ovl_d[m]  = desc_i[m].len > GUARANTEE;
+      // an overloaded module keeps K latents inside its guarantee and wants the rest
+      used_d[m] = ovl_d[m] ? USED_OVERLOADED : desc_i[m].len;
+      want_d[m] = ovl_d[m] ? desc_i[m].count - COUNT_BITS'(KEEP_MIN) : '0;
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      used_grp_d[g] = '0;
+      for (int l = 1; l <= MAX_WANT; l++) begin
+        fill_grp_d[g][l] = '0;
+      end
+      for (int i = 0; i < GROUP_SIZE; i++) begin
+        if (g * GROUP_SIZE + i < NUM_MODULES) begin
+          used_grp_d[g] = used_grp_d[g] + SUM_BITS'(used_d[g*GROUP_SIZE+i]);
+          for (int l = 1; l <= MAX_WANT; l++) begin
+            // min(x_m, l)
+            fill_grp_d[g][l] = fill_grp_d[g][l] + ((want_d[g*GROUP_SIZE+i] < COUNT_BITS'(l)) ?
+                FILL_BITS'(want_d[g*GROUP_SIZE+i]) : FILL_BITS'(l));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ph_i[PH_GROUP]) begin
+      ovl_q      <= ovl_d;
+      want_q     <= want_d;
+      used_grp_q <= used_grp_d;
+      fill_grp_q <= fill_grp_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- phase 2: R and S(l)
+  logic [SUM_BITS-1:0]                remainder_d;
+  logic [SUM_BITS-1:0]                remainder_q;
+  logic [  MAX_WANT:1][FILL_BITS-1:0] fill_d;
+  logic [  MAX_WANT:1][FILL_BITS-1:0] fill_q;
+
+  always_comb begin
+    logic [SUM_BITS-1:0] used_total;
+    used_total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      used_total = used_total + used_grp_q[g];
+    end
+    remainder_d = SUM_BITS'(LINK_BITS) - used_total;  // >= 0: every used_m <= G
+    for (int l = 1; l <= MAX_WANT; l++) begin
+      fill_d[l] = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        fill_d[l] = fill_d[l] + fill_grp_q[g][l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ph_i[PH_TOTAL]) begin
+      remainder_q <= remainder_d;
+      fill_q      <= fill_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- phase 3: quanta
+  logic [PRODUCT_BITS-1:0] product;
+  logic [ QUANTA_BITS-1:0] quanta_q;
+
+  assign product = PRODUCT_BITS'(remainder_q) * PRODUCT_BITS'(DIV6_MUL);  // constant shift-add
+
+  always_ff @(posedge clk_i) begin
+    if (ph_i[PH_QUANTA]) begin
+      quanta_q <= QUANTA_BITS'(product >> DIV6_SHIFT);
+    end
+  end
+
+  // ---------------------------------------------------------------- phase 4: level, P, order
+  // Full rounds: the largest l with S(l) <= q; S is monotone, so S(l) <= q is a thermometer.
+  logic                                        start_mismatch;
+  logic                                        level_mismatch;
+  logic [MODULE_IDX_BITS-1:0]                  start_q;  // s, voted
+  logic [    NUM_MODULES-1:0]                  level_q;  // A, voted
+  logic [MODULE_IDX_BITS-1:0]                  start_d;
+  logic [    NUM_MODULES-1:0]                  level_d;
+  logic                                        state_en;
+
+  logic [    NUM_MODULES-1:0]                  wanting_d;  // P: x_m > l
+  logic [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_d;
+  logic [    QUANTA_BITS-1:0]                  spare_d;  // p = q - S(l)
+  logic [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_d;  // [m][j]: j before m
+  logic [    NUM_MODULES-1:0]                  level_eff_d;
+  logic [MODULE_IDX_BITS-1:0]                  start_eff_d;
+  logic [    NUM_MODULES-1:0]                  wanting_q;
+  logic [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_q;
+  logic [    QUANTA_BITS-1:0]                  spare_q;
+  logic [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_q;
+  logic [    NUM_MODULES-1:0]                  level_eff_q;
+  logic [MODULE_IDX_BITS-1:0]                  start_eff_q;
+
+  always_comb begin
+    logic [    MAX_WANT:0] fits;
+    logic [COUNT_BITS-1:0] level;
+    logic [ FILL_BITS-1:0] fill_at_level;
+    fits[0] = 1'b1;
+    for (int l = 1; l <= MAX_WANT; l++) begin
+      fits[l] = CMP_BITS'(fill_q[l]) <= CMP_BITS'(quanta_q);
+    end
+    level = '0;
+    fill_at_level = '0;
+    for (int l = 1; l <= MAX_WANT; l++) begin
+      if (fits[l] && (l == MAX_WANT || !fits[l+1])) begin
+        level = COUNT_BITS'(l);
+        fill_at_level = fill_q[l];
+      end
+    end
+    spare_d = quanta_q - QUANTA_BITS'(fill_at_level);
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      wanting_d[m] = want_q[m] > level;
+      full_grant_d[m] = wanting_d[m] ? level : want_q[m];
+    end
+
+    // RESYNC acts before this crossing is allocated
+    start_eff_d = resync_i ? '0 : start_q;
+    level_eff_d = resync_i ? '0 : level_q;
+    // Partial-round order: A = 0 before A = 1, then rotated from s. For j < m, j comes first in
+    // rotated order unless j < s <= m; for j > m, only if m < s <= j.
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      for (int j = 0; j < NUM_MODULES; j++) begin
+        logic rotated_first;
+        if (j < m) begin
+          rotated_first = !(start_eff_d > MODULE_IDX_BITS'(j) && start_eff_d <= MODULE_IDX_BITS'(m));
+        end else begin
+          rotated_first = start_eff_d > MODULE_IDX_BITS'(m) && start_eff_d <= MODULE_IDX_BITS'(j);
+        end
+        served_before_d[m][j] = (j != m) && ((!level_eff_d[j] && level_eff_d[m]) ||
+            (level_eff_d[j] == level_eff_d[m] && rotated_first));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ph_i[PH_LEVEL]) begin
+      wanting_q       <= wanting_d;
+      full_grant_q    <= full_grant_d;
+      spare_q         <= spare_d;
+      served_before_q <= served_before_d;
+      level_eff_q     <= level_eff_d;
+      start_eff_q     <= start_eff_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- phase 5: partial round
+  logic [NUM_MODULES-1:0]                 win;
+  logic [NUM_MODULES-1:0][           1:0] level_raised;  // A + win, 0..2
+  logic [NUM_MODULES-1:0][           1:0] level_next;
+  logic [NUM_MODULES-1:0][COUNT_BITS-1:0] grant_q;
+
+  always_comb begin
+    logic none_at_zero;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      logic [NUM_LATENTS-1:0] ahead;
+      ahead = NUM_LATENTS'(served_before_q[m] & wanting_q);
+      // the first p modules of P in order win one quantum; p < |P|
+      win[m] = wanting_q[m] && QUANTA_BITS'(popcount12(ahead)) < spare_q;
+      level_raised[m] = {1'b0, level_eff_q[m]} + {1'b0, win[m]};
+    end
+    none_at_zero = 1'b1;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (wanting_q[m] && level_raised[m] == 2'd0) begin
+        none_at_zero = 1'b0;
+      end
+    end
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      level_next[m] = wanting_q[m] ? level_raised[m] - {1'b0, none_at_zero} : 2'd0;
+    end
+    // No partial round, or one without quanta: the levels are kept (Packer, step 5).
+    if (wanting_q == '0 || spare_q == '0) begin
+      level_d = level_eff_q;
+    end else begin
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        level_d[m] = level_next[m][0];
+      end
+    end
+    start_d = (start_eff_q >= MODULE_IDX_BITS'(NUM_MODULES - 1)) ? '0 : start_eff_q + 1'b1;
+  end
+
+  assign state_en = ph_i[PH_PARTIAL] && valid_i;  // training crossings advance it too
+
+  trl_tmr_reg #(
+      .WIDTH(MODULE_IDX_BITS)
+  ) u_start (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (state_en),
+      .d_i       (start_d),
+      .q_o       (start_q),
+      .mismatch_o(start_mismatch)
+  );
+
+  trl_tmr_reg #(
+      .WIDTH(NUM_MODULES)
+  ) u_level (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (state_en),
+      .d_i       (level_d),
+      .q_o       (level_q),
+      .mismatch_o(level_mismatch)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (ph_i[PH_PARTIAL]) begin
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        grant_q[m] <= full_grant_q[m] + COUNT_BITS'(win[m]);
+      end
+    end
+  end
+
+  assign overloaded_o = ovl_q;
+  assign want_o       = want_q;
+  assign grant_o      = grant_q;
+  assign mismatch_o   = start_mismatch || level_mismatch;
+
+`ifndef SYNTHESIS
+  logic [QUANTA_BITS-1:0] granted_total;
+  logic [ ORDER_BITS-1:0] wanting_count;
+  logic [ ORDER_BITS-1:0] win_count;
+  always_comb begin
+    granted_total = '0;
+    wanting_count = '0;
+    win_count = '0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      granted_total = granted_total + QUANTA_BITS'(full_grant_q[m]) + QUANTA_BITS'(win[m]);
+      wanting_count = wanting_count + ORDER_BITS'(wanting_q[m]);
+      win_count = win_count + ORDER_BITS'(win[m]);
+    end
+  end
+
+  // A bit is 0 or 1 after every update (level_next holds A + win - drop, so its MSB stays 0)
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_level_check
+    a_level_binary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_en && wanting_q != '0 && spare_q != '0 |-> !level_next[m][1])
+    else $error("trl_pack_alloc: level bit of module %0d left 0..1", m);
+  end
+
+  a_spare_below_wanting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_en && wanting_q != '0 |-> QUANTA_BITS'(wanting_count) > spare_q)
+  else $error("trl_pack_alloc: spare quanta cover every wanting module");
+
+  a_partial_round :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_en |-> QUANTA_BITS'(win_count) == (wanting_q != '0 ? spare_q : '0))
+  else $error("trl_pack_alloc: partial round gave %0d quanta, spare %0d", win_count, spare_q);
+
+  // every quantum is granted when a module still wants; never more than q
+  a_quanta_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_en |-> (wanting_q != '0 ? granted_total == quanta_q : granted_total <= quanta_q))
+  else $error("trl_pack_alloc: %0d quanta granted of %0d", granted_total, quanta_q);
+`endif
+endmodule
