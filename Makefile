@@ -1,0 +1,45 @@
+# Trelleborg-AE: lint, test and elab run in CI; synth runs outside it.
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILDS := large small
+LINT_WAIVERS := rtl/trl_lint.vlt
+
+.PHONY: all ci lint test elab synth clean model-test
+all: ci
+ci: lint test elab
+
+# ---------------------------------------------------------------- lint
+lint: $(addprefix lint-,$(BUILDS))
+lint-%:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/trl_$*.f --top-module trl_top
+	slang --lint-only -Werror --top trl_top -f rtl/trl_$*.f
+	@echo "lint $*: clean"
+
+# ---------------------------------------------------------------- elab
+elab: $(addprefix elab-,$(BUILDS))
+elab-%:
+	@mkdir -p $(BUILD)/elab_$*
+	yosys -q -l $(BUILD)/elab_$*/yosys.log -p 'read_slang -D SYNTHESIS -f rtl/trl_$*.f --top trl_top; \
+	  hierarchy -check -top trl_top; proc; opt_clean; check -assert; \
+	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr'
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# ---------------------------------------------------------------- test
+include dv/tb/tb.mk
+include dv/unit/pack.mk
+
+model-test:
+	@mkdir -p $(BUILD)/model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -o $(BUILD)/model/trl_model_test \
+	  dv/model/trl_model_test.c $(filter-out dv/model/trl_model_test.c,$(wildcard dv/model/*.c)) -lm
+	$(BUILD)/model/trl_model_test
+
+test: model-test unit_pack tb-test
+
+# ---------------------------------------------------------------- synth (outside CI)
+synth:
+	$(MAKE) -C syn synth
+
+clean:
+	rm -rf $(BUILD)
