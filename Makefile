@@ -18,11 +18,12 @@ lint-%:
 
 # ---------------------------------------------------------------- elab
 elab: $(addprefix elab-,$(BUILDS))
+ELAB_SCRIPT = hierarchy -check -top trl_top; proc; opt_clean; check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab-%:
 	@mkdir -p $(BUILD)/elab_$*
-	yosys -q -l $(BUILD)/elab_$*/yosys.log -p 'read_slang -D SYNTHESIS -f rtl/trl_$*.f --top trl_top; \
-	  hierarchy -check -top trl_top; proc; opt_clean; check -assert; \
-	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr'
+	yosys -q -l $(BUILD)/elab_$*/yosys.log \
+	  -p 'read_slang -D SYNTHESIS -f rtl/trl_$*.f --top trl_top' -p '$(ELAB_SCRIPT)'
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # ---------------------------------------------------------------- test

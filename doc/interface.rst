@@ -241,8 +241,9 @@ corrected. A poisoned frame's packet is header only with Q set.
 Reset and module state
 ----------------------
 
-After reset every bank is written with zero codewords (one row per cycle over all banks) and
-every module is quarantined. A quarantined frame's packet is header only with Q set. Releasing a
+After reset every bank is written with zero codewords (one row per cycle over all banks, done
+12 cycles after the internal reset ends) and every module is quarantined. Until then the stream's
+flags are masked and health events do not count. A quarantined frame's packet is header only with Q set. Releasing a
 module (at SWAP) and the commit FSM are *(not yet built)*; tests set the module state by the
 test access below.
 
@@ -422,4 +423,5 @@ names (a backdoor; each test that uses it says so):
   a 39-bit codeword {check, data};
 * module state: ``trl_top.u_ctx.u_quarantine.copy_q[i]`` and ``trl_top.u_ctx.u_sel_staging.copy_q[i]``,
   i = 0..2, N bits each, bit m for module m; write all three copies;
-* reset clear done: ``trl_top.u_ctx.clear_done``.
+* reset clear done: ``trl_top.u_ctx.clear_done``, high from 12 cycles after the internal reset
+  ends (10 row writes and the 2-cycle stream); load banks after it.

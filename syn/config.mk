@@ -1,0 +1,23 @@
+# Stock OpenROAD flow on ASAP7 for trl_top; SYN_BUILD = large (full size) or small.
+SYN_BUILD ?= large
+REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = trl_top
+export DESIGN_NICKNAME = trl_top
+export PLATFORM = asap7
+export FLOW_VARIANT = $(SYN_BUILD)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export VERILOG_FILES = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e '/^+/d' $(REPO)/rtl/trl_common.f $(REPO)/rtl/trl_units.f | sed 's:^:$(REPO)/:')
+export VERILOG_DEFINES = -D TRL_ASAP7_MACROS $(if $(filter small,$(SYN_BUILD)),-D TRL_BUILD_SMALL)
+export SDC_FILE = $(REPO)/syn/constraints.sdc
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
