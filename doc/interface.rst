@@ -62,7 +62,8 @@ Phase and crossings
 After reset the block is *unlocked*: inputs are ignored, ``lane_data_o`` is 0 and ``lane_sof_o``
 is 0. The first cycle with ``fc_strobe_i`` high locks the phase: that cycle is phase 0 of
 **crossing 0**, its code is acted on, and from then on the phase counts 0..9 and the crossing
-number by one at every phase 0. Cycle (k, p) below means phase p of crossing k. The lock holds
+number by one at every phase 0. Cycle (k, p) below means phase p of crossing k: the clock period whose closing edge samples the
+inputs of that phase. The lock holds
 until the next reset.
 
 Module m's frame of **aligned crossing** t is the one that arrived in crossing
@@ -111,6 +112,10 @@ value. Only one write may be pending: a write requested while an earlier accepte
 yet committed is refused with WRITE_BUSY. Clears of ERR_STATUS, ERR_CODE and the counters are
 not configuration: they act at once, and the next read sees them. Writes requested before the
 lock commit at once.
+
+Status registers (ERR_STATUS, ERR_CODE, the counters) are read at crossing resolution: a read
+sees every event, capture and clear of earlier crossings; what it sees of those in its own
+crossing is not specified.
 
 Input
 =====
@@ -368,7 +373,8 @@ address                 name                acc.  fields                        
 RO: write refused (ERR_READ_ONLY). W1C: write 1 to clear a bit. RC: any write clears. Counters
 are 16-bit, saturating, triplicated. An address not in the table, or marked *(not yet built)*,
 is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and records
-ERR_READ_RESERVED.
+ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above are
+reserved. When several refusals apply, the lowest code is given.
 
 Refusals
 --------
@@ -423,5 +429,7 @@ names (a backdoor; each test that uses it says so):
   a 39-bit codeword {check, data};
 * module state: ``trl_top.u_ctx.u_quarantine.copy_q[i]`` and ``trl_top.u_ctx.u_sel_staging.copy_q[i]``,
   i = 0..2, N bits each, bit m for module m; write all three copies;
+* a bank load is seen by the frames in flight: tests quarantine the module, wait 6 crossings,
+  load, and release it no earlier than the next crossing;
 * reset clear done: ``trl_top.u_ctx.clear_done``, high from 12 cycles after the internal reset
   ends (10 row writes and the 2-cycle stream); load banks after it.

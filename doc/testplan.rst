@@ -1,6 +1,6 @@
-==========================
+================================
 Trelleborg-AE top-level testplan
-==========================
+================================
 
 Tests of ``trl_top`` against the C reference model, from the interface specification. One
 Verilator build per size (``build/tb_large``, ``build/tb_small``); a run is ``+TEST=name
@@ -22,8 +22,9 @@ input BFM           beat b on phase b; random data on phases 8, 9 and on beats w
 fast commands       one strobe per crossing on phase 0 (scheduled or drawn), missing strobes,
                     invalid codes, extra strobes on phases 1..9
 register bus        backdoor on ``u_i2c.reg_bus``: one request cycle, response within 4 cycles
-                    checked against the model (ok, code, read data); at most one write per
-                    crossing except where a test asks for the second
+                    checked against the model (ok, code, read data); one write per commit:
+                    after a write on phase 9 of crossing j the next waits for crossing j + 2,
+                    except where a test asks for WRITE_BUSY
 context backdoor    39-bit codewords (model SECDED encoder) into every word of a bank; the model
                     gets the same data words
 module state        all three copies of ``u_quarantine`` and ``u_sel_staging`` written on phase 5
@@ -35,6 +36,8 @@ scoreboard          every frame of crossing t + 6 against ``trl_model_frame(t)``
                     prints test, seed, crossing and the packets decoded both ways; stop after 4
 end of test         3 quiet crossings, read of every defined register against the model,
                     ``alarm_o`` against ERR_STATUS, drain, ``RESULT PASS|FAIL``
+assertions          RTL assertions off from time 0 until the first reset has been held
+                    (``+ASSERT_FROM_START`` keeps them on)
 ==================  ========================================================================
 
 The backdoors are the Test access names of the specification; every test uses the register-bus,
@@ -93,7 +96,7 @@ fc             both   ORBIT_LEN 24: BCR on the last crossing of an orbit gives o
                       inside the window), 3, 0, 1; invalid codes, missing strobes, off-phase
                       strobes; FC_CODE_ERR_CNT, FC_PHASE_ERR_CNT, TRAIN_DROP_CNT against the
                       driven counts
-missing        small  30 % and 50 % of arrivals with missing beats; FRAME_ERR_CNT against the
+missing        both   30 % and 50 % of arrivals with missing beats; FRAME_ERR_CNT against the
                       driven count, RC clear; beats stored as zero (frames)
 reset          both   four resets under traffic on random phases, one with a register request
                       in flight; outputs 0 until crossing 6 after the new lock
@@ -114,4 +117,10 @@ latency        large  target: impulses on a zero background with random ALIGN_DE
 =============  =====  ============================================================================
 
 Figures come from ``trl_model_grants`` and ``trl_model_latents``; the frames themselves are
-always compared.
+always compared. Status side effects (ERR_CODE capture, W1C, RC) are read back only from the
+crossing after the access.
+
+Run options: ``+XINGS=n`` (length of random and config), ``+TRACE_REG`` (every register access
+with model and DUT answers), ``+SHOW_FRAMES=n`` (first n frames decoded), ``+INJECT_AT=t``
+(corrupts the frame of aligned crossing t: the scoreboard must report it),
+``+MAX_MISMATCHES=n``.

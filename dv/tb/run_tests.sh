@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Runs the top-level test list in parallel; one line per run, then "N passed, N failed".
+# Usage: run_tests.sh LIST BUILD_DIR KNOWN_FAIL_FILE JOBS
+set -u
+list=$1
+build=$2
+known=$3
+jobs=${4:-$(nproc)}
+runs=$build/tb_runs
+mkdir -p "$runs"
+
+run_one() {
+  local size=$1 test=$2 seed=$3 runs=$4 build=$5
+  shift 5
+  local log=$runs/${size}_${test}_${seed}.log
+  local start=$SECONDS
+  timeout 900 "$build/tb_$size/Vtb_top" +TEST="$test" +SEED="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" > "$log" 2>&1
+  local rc=$?
+  local verdict=FAIL
+  if [ $rc -eq 0 ] && grep -q '^RESULT PASS' "$log"; then verdict=PASS; fi
+  echo "$verdict $size $test $seed $((SECONDS - start))s $log"
+}
+export -f run_one
+
+results=$(grep -v -e '^#' -e '^\s*$' "$list" |
+  xargs -P "$jobs" -L 1 bash -c 'size=$0 test=$1 seed=$2; shift 3; run_one "$size" "$test" "$seed" '"$runs $build"' "$@"')
+
+passed=0
+failed=0
+known_failed=0
+while read -r verdict size test seed secs log; do
+  figures=$(grep -h '^FIGURE' "$log" | grep -v 'frames checked' | head -3 | sed 's/^FIGURE //' | paste -sd ';' -)
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS  $size $test seed $seed ($secs) $figures"
+  elif [ -f "$known" ] && grep -q -E "^($test|$size/$test)([[:space:]]|$)" "$known"; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN $size $test seed $seed ($secs): $(grep -E "^($test|$size/$test)([[:space:]]|$)" "$known" | head -1)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $size $test seed $seed ($secs) log $log: $(grep -m1 -E '^(ERROR|MISMATCH|RESULT|%Error)' "$log")"
+  fi
+done <<< "$(echo "$results" | sort -k2,2 -k3,3 -k4,4n)"
+
+[ $known_failed -gt 0 ] && echo "$known_failed known failures (dv/tests/known_fail.txt), not counted"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

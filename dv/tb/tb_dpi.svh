@@ -1,0 +1,61 @@
+// DPI-C imports of the Trelleborg-AE reference model (the C contract of the model's header).
+// Included inside tb_top; array sizes follow the build.
+
+import "DPI-C" function void trl_model_reset(input int num_modules);
+import "DPI-C" function void trl_model_fc(
+  input int xing,
+  input int code
+);
+import "DPI-C" function void trl_model_fc_offphase(input int xing);
+import "DPI-C" function void trl_model_input(
+  input int xing,
+  input int module_idx,
+  input int codes[NUM_CELLS],
+  input int valid_mask
+);
+import "DPI-C" function int trl_model_reg_write(
+  input int xing,
+  input int phase,
+  input int addr,
+  input int unsigned data
+);
+import "DPI-C" function int trl_model_reg_read(
+  input int xing,
+  input int phase,
+  input int addr,
+  output int unsigned rdata
+);
+import "DPI-C" function void trl_model_bank_load(
+  input int bank,
+  input int unsigned data[CTX_IMAGE_WORDS]
+);
+import "DPI-C" function void trl_model_bank_flip(
+  input int xing,
+  input int bank,
+  input int word,
+  input longint unsigned mask39
+);
+import "DPI-C" function void trl_model_module_state(
+  input int xing,
+  input int module_idx,
+  input int quarantined,
+  input int sel_staging
+);
+import "DPI-C" function int trl_model_frame(
+  input int xing,
+  output int unsigned words[LINK_WORDS]
+);
+import "DPI-C" function void trl_model_latents(
+  input int xing,
+  input int module_idx,
+  output int latents[NUM_LATENTS],
+  output real reals[NUM_LATENTS]
+);
+import "DPI-C" function void trl_model_grants(
+  input int xing,
+  output int length[NUM_MODULES],
+  output int overloaded[NUM_MODULES],
+  output int granted[NUM_MODULES]
+);
+import "DPI-C" function int trl_model_secded_check(input int unsigned data);
+import "DPI-C" function int unsigned trl_model_image_crc(input int unsigned data[CTX_IMAGE_WORDS]);

@@ -1,0 +1,801 @@
+// Top-level tests. Each uses the register-bus, context and module-state backdoors (Test access),
+// compares every lane frame with the model, prints its figures and ends with a RESULT line.
+
+// Register addresses (16 bits) and codes (8 bits) of the package are passed as int.
+/* verilator lint_off WIDTHEXPAND */
+localparam logic [NUM_MODULES-1:0] ALL_MODULES = '1;
+
+task automatic start(input int profile, input int max_threshold, input int code = FC_IDLE);
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.0, 0.0, 0.0, 0.0);
+  bring_up();
+  load_contexts(profile, max_threshold);
+  lock(code);
+endtask
+
+function automatic logic [NUM_MODULES-1:0] random_mask(input int percent);
+  logic [NUM_MODULES-1:0] mask;
+  for (int m = 0; m < NUM_MODULES; m++) mask[m] = lcg_range(rng, 0, 99) < percent;
+  return mask;
+endfunction
+
+// One random configuration write at (at_xing, random phase), as the config test draws them.
+function automatic void random_config_write(input int at_xing);
+  int          pick;
+  int          m;
+  int unsigned data;
+  reg_op       op;
+  pick = lcg_range(rng, 0, 99);
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  data = (lcg_range(rng, 0, 3) == 0) ? lcg_next(rng) : 0;  // reserved bits, ignored on write
+  if (pick < 50) begin
+    data = (data & 32'hFC00_FC00) | 32'(lcg_range(rng, 0, 31)) |
+        (32'(lcg_range(rng, 256, 1023)) << 16);
+    op = reg_at(at_xing, lcg_range(rng, 0, 9), 1, REG_CAL + 256 * m + 4 * lcg_range(rng, 0, 47),
+                data, 0);
+  end else if (pick < 65) begin
+    op = reg_at(
+        at_xing,
+        lcg_range(
+            rng, 0, 9
+        ),
+        1,
+        REG_SHIFT_IN + 4 * m,
+        (data & 32'hFFFF_FFF0) | 32'(lcg_range(
+            rng, 0, 3
+        )),
+        0
+    );
+  end else if (pick < 75) begin
+    op = reg_at(
+        at_xing,
+        lcg_range(
+            rng, 0, 9
+        ),
+        1,
+        REG_TEST_PATTERN + 4 * lcg_range(
+            rng, 0, 15
+        ),
+        lcg_next(
+            rng
+        ),
+        0
+    );
+  end else if (pick < 85) begin
+    op = reg_at(at_xing, lcg_range(rng, 0, 9), 1, REG_CTRL,
+                (data & ~32'h1) | 32'(lcg_range(rng, 0, 1)), 0);
+  end else if (pick < 90) begin
+    if (((st_quar >> m) & 1) == 0) begin
+      op = reg_at(
+          at_xing,
+          lcg_range(
+              rng, 0, 9
+          ),
+          1,
+          REG_ALIGN_DELAY + 4 * m,
+          lcg_range(
+              rng, 0, 15
+          ),
+          ERR_ALIGN_ACTIVE
+      );
+    end
+  end else begin
+    pick = lcg_range(rng, 0, 3);
+    op = reg_at(
+        at_xing,
+        lcg_range(
+            rng, 0, 9
+        ),
+        0,
+        (pick == 0) ? REG_CAL + 256 * m + 4 * lcg_range(
+            rng, 0, 47
+        ) : (pick == 1) ? REG_SHIFT_IN + 4 * m : (pick == 2) ? REG_TEST_PATTERN + 4 * lcg_range(
+            rng, 0, 15
+        ) : REG_CTRL,
+        0,
+        0
+    );
+  end
+endfunction
+
+// ---------------------------------------------------------------- smoke
+task automatic test_smoke();
+  tr_mode[0] = TR_SHOWER;
+  run_xings(2);
+  set_state(ALL_MODULES & ~1, '0);
+  run_xings(200);
+endtask
+
+// ---------------------------------------------------------------- random traffic
+task automatic test_random();
+  logic [NUM_MODULES-1:0] q;
+  logic [NUM_MODULES-1:0] s;
+  int m;
+  reg_write(REG_TRAIN_LEN, lcg_range(rng, 0, 6), 0);
+  reg_write(REG_ORBIT_LEN, lcg_range(rng, 20, 3564), 0);
+  reg_write(REG_BCR_VALUE, lcg_range(rng, 0, 19), 0);
+  reg_write(REG_CTRL, lcg_range(rng, 0, 1), 0);
+  for (int i = 0; i < NUM_MODULES; i++) begin
+    set_align(i, lcg_range(rng, 0, 15));
+    reg_write(REG_SHIFT_IN + 4 * i, lcg_range(rng, 0, 2), 0);
+  end
+  for (int i = 0; i < 8; i++) random_config_write(-1);
+  set_traffic(TR_MIX, 0.4, 0.02);
+  set_fc_rates(0.03, 0.05, 0.01, 0.01);
+  fc_p_link_reset = 0.1;
+  set_state(random_mask(20), random_mask(30));
+  for (int i = 0; i < run_len; i++) begin
+    if (sched_quar.size() == 0 && lcg_range(rng, 0, 59) == 0) begin
+      q = st_quar;
+      s = st_sel;
+      m = lcg_range(rng, 0, NUM_MODULES - 1);
+      if (lcg_range(rng, 0, 1) == 0) q ^= NUM_MODULES'(1) << m;
+      else s ^= NUM_MODULES'(1) << m;
+      sched_quar[xing+1] = q;
+      sched_sel[xing+1]  = s;
+    end
+    if (reg_q.size() == 0 && lcg_range(rng, 0, 19) == 0) random_config_write(xing + 1);
+    run_xings(1);
+  end
+endtask
+
+// ---------------------------------------------------------------- alignment delay
+task automatic test_align_delay();
+  int rounds;
+  int a;
+  int unsigned v;
+  for (int m = 0; m < NUM_MODULES; m++) set_align(m, (m % 3 == 0) ? 0 : (m % 3 == 1) ? 7 : 15);
+  set_state('0, '0);
+  run_xings(300);
+  reg_write(REG_ALIGN_DELAY, 3, ERR_ALIGN_ACTIVE);
+  reg_read(REG_ALIGN_DELAY, v, 0);
+  if (v != align_delay[0]) fail($sformatf("refused ALIGN_DELAY write changed it to %0d", v));
+  // Impulses on a zero background, every delay 0..15 over the rounds.
+  rounds = (16 + NUM_MODULES - 1) / NUM_MODULES;
+  for (int r = 0; r < rounds; r++) begin
+    set_traffic(TR_ZERO, 0.0, 0.0);
+    set_state('1, '0);
+    run_xings(2);
+    for (int m = 0; m < NUM_MODULES; m++) set_align(m, (m + r * NUM_MODULES) % 16);
+    set_state('0, '0);
+    run_xings(20);
+    meas = MEAS_LAT;
+    for (int k = 0; k < 2; k++) begin
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        a = xing + 2 + (m % 3);
+        impulse_at[16*a+m] = 1;
+        lat_pending[m].push_back(a);
+      end
+      run_xings(30);
+    end
+    meas = MEAS_NONE;
+  end
+  for (int d = 0; d < 16; d++) begin
+    $display(
+        "FIGURE align_delay %0d: latency %0d..%0d crossings after the aligned input (%0d impulses)",
+        d, lat_by_delay_min[d], lat_by_delay_max[d], lat_by_delay_n[d]);
+    if (lat_by_delay_n[d] == 0) fail($sformatf("no impulse measured at delay %0d", d));
+  end
+endtask
+
+// ---------------------------------------------------------------- configuration under traffic
+task automatic test_config();
+  int writes;
+  for (int m = 0; m < NUM_MODULES; m++) set_align(m, lcg_range(rng, 0, 15));
+  for (int k = 0; k < TEST_PATTERN_REGS; k++) reg_write(REG_TEST_PATTERN + 4 * k, lcg_next(rng), 0);
+  set_traffic(TR_MIX, 0.4, 0.01);
+  set_fc_rates(0.0, 0.08, 0.0, 0.0);
+  fc_p_link_reset = 0.0;
+  set_state('0, '0);
+  writes = 0;
+  for (int i = 0; i < run_len / 2; i++) begin
+    if (reg_q.size() == 0 && lcg_real(rng) < 0.6) begin
+      random_config_write(xing + 1);
+      writes++;
+    end
+    run_xings(1);
+  end
+  $display("FIGURE config: %0d register accesses placed on their crossings", writes);
+endtask
+
+// ---------------------------------------------------------------- refusals
+task automatic test_regs();
+  int unsigned v;
+  reg_op op1;
+  reg_op op2;
+  int x;
+  run_xings(2);
+  // read-only: the first refusal is captured
+  reg_write(REG_ID, 32'h1234, ERR_READ_ONLY);
+  run_xings(1);  // side effects of the access before are in force from the next crossing
+  run_xings(1);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {REG_ID, 8'h00, ERR_READ_ONLY}) fail($sformatf("ERR_CODE %08h after ID write", v));
+  run_xings(1);
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (!v[ERRS_REG]) fail($sformatf("ERR_STATUS %02h without REG after a refusal", v));
+  tick();
+  if (alarm !== 1'b1) fail("alarm_o low after a refusal");
+  reg_write(REG_BUILD, 0, ERR_READ_ONLY);
+  reg_write(REG_FC_STATUS, 0, ERR_READ_ONLY);
+  reg_write(REG_MOD_STATE, 0, ERR_READ_ONLY);
+  run_xings(1);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {REG_ID, 8'h00, ERR_READ_ONLY})
+    fail($sformatf("ERR_CODE %08h not the first refusal", v));
+  // RC: any write clears; the next refusal is captured
+  reg_write(REG_ERR_CODE, 32'hFFFF_FFFF, 0);
+  run_xings(1);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != 0) fail($sformatf("ERR_CODE %08h after a write", v));
+  reg_write(REG_CTX_CMD, 1, ERR_RESERVED_ADDR);
+  run_xings(1);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {REG_CTX_CMD, 8'h00, ERR_RESERVED_ADDR})
+    fail($sformatf("ERR_CODE %08h after CTX_CMD", v));
+  // reserved and not yet built
+  reg_write(REG_CTX_STATUS, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_STAGE_CRC, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_CORR_CNT, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_UNCORR_CNT + 4 * (NUM_MODULES - 1), 0, ERR_RESERVED_ADDR);
+  reg_write(REG_WDOG_TRIP_CNT, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_WDOG_LAST, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_CTX_WIN, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_STAGE_WIN + 4, 0, ERR_RESERVED_ADDR);
+  reg_write(16'h0028, 0, ERR_RESERVED_ADDR);
+  reg_write(16'h0030, 0, ERR_RESERVED_ADDR);
+  reg_write(16'h0009, 0, ERR_RESERVED_ADDR);
+  reg_write(16'hFFFC, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_CAL + 4 * NUM_CELLS, 0, ERR_RESERVED_ADDR);
+  if (NUM_MODULES < 16) begin
+    reg_write(REG_ALIGN_DELAY + 4 * NUM_MODULES, 0, ERR_RESERVED_ADDR);
+    reg_write(REG_SHIFT_IN + 4 * NUM_MODULES, 0, ERR_RESERVED_ADDR);
+    reg_write(REG_CAL + 256 * NUM_MODULES, 0, ERR_RESERVED_ADDR);
+  end
+  // reads of reserved addresses return 0 and are recorded
+  reg_write(REG_ERR_CODE, 0, 0);
+  run_xings(1);
+  reg_read(16'h0030, v, ERR_READ_RESERVED);
+  if (v != 0) fail($sformatf("reserved read returned %08h", v));
+  run_xings(1);
+  reg_read(REG_CTX_STATUS, v, ERR_READ_RESERVED);
+  run_xings(1);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {16'h0030, 8'h00, ERR_READ_RESERVED})
+    fail($sformatf("ERR_CODE %08h after a reserved read", v));
+  // W1C
+  reg_write(REG_ERR_STATUS, 0, 0);
+  run_xings(1);
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (!v[ERRS_REG]) fail("ERR_STATUS.REG cleared by writing 0");
+  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_REG, 0);
+  run_xings(1);
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (v[ERRS_REG]) fail("ERR_STATUS.REG not cleared by writing 1");
+  tick();
+  if (alarm !== (v[ERR_STATUS_BITS-1:0] != 0))
+    fail($sformatf("alarm_o %b with ERR_STATUS %02h", alarm, v));
+  // ALIGN_DELAY only while quarantined
+  set_align(1, 9);
+  set_state(ALL_MODULES & ~1, '0);
+  run_xings(2);
+  reg_write(REG_ALIGN_DELAY, 5, ERR_ALIGN_ACTIVE);
+  run_xings(1);
+  reg_read(REG_ALIGN_DELAY, v, 0);
+  if (v != 0) fail($sformatf("ALIGN_DELAY[0] %0d after a refused write", v));
+  // a second write in one crossing
+  run_xings(1);
+  x = xing + 1;
+  op1 = reg_at(x, 0, 1, REG_TRAIN_LEN, 7, 0);
+  op2 = reg_at(x, 6, 1, REG_TRAIN_LEN, 9, ERR_WRITE_BUSY);
+  op2.busy_ok = 1;
+  reg_wait_done(op2);
+  if (op1.req_xing != op2.req_xing) fail("the two writes did not land in one crossing");
+  run_xings(1);
+  reg_read(REG_TRAIN_LEN, v, 0);
+  if (v != 7) fail($sformatf("TRAIN_LEN %0d after a refused second write", v));
+  // reserved bits read 0
+  reg_write(REG_CTRL, 32'hFFFF_FFFF, 0);
+  run_xings(1);
+  reg_read(REG_CTRL, v, 0);
+  if (v != 1) fail($sformatf("CTRL reads %08h", v));
+  reg_write(REG_TRAIN_LEN, 32'hFFFF_FF03, 0);
+  run_xings(1);
+  reg_read(REG_TRAIN_LEN, v, 0);
+  if (v != 3) fail($sformatf("TRAIN_LEN reads %08h", v));
+  reg_write(REG_BCR_VALUE, 32'hFFFF_F005, 0);
+  run_xings(1);
+  reg_read(REG_BCR_VALUE, v, 0);
+  if (v != 5) fail($sformatf("BCR_VALUE reads %08h", v));
+  reg_write(REG_ALIGN_DELAY + 4, 32'hFFFF_FFF3, 0);
+  align_delay[1] = 3;
+  run_xings(1);
+  reg_read(REG_ALIGN_DELAY + 4, v, 0);
+  if (v != 3) fail($sformatf("ALIGN_DELAY[1] reads %08h", v));
+  reg_write(REG_SHIFT_IN + 4, 32'hFFFF_FFF1, 0);
+  run_xings(1);
+  reg_read(REG_SHIFT_IN + 4, v, 0);
+  if (v != 1) fail($sformatf("SHIFT_IN[1] reads %08h", v));
+  reg_write(REG_CAL + 4 * 5, 32'hFFFF_FFFF, 0);
+  run_xings(1);
+  reg_read(REG_CAL + 4 * 5, v, 0);
+  if (v != 32'h03FF_03FF) fail($sformatf("CAL[0][5] reads %08h", v));
+  reg_write(REG_TEST_PATTERN, 32'hFFFF_FFFF, 0);
+  run_xings(1);
+  reg_read(REG_TEST_PATTERN, v, 0);
+  if (v != 32'h07FF_FFFF) fail($sformatf("TEST_PATTERN[0] reads %08h", v));
+  run_xings(1);
+  reg_read(REG_CAL + 256 * (NUM_MODULES - 1) + 4 * 47, v, 0);
+  if (v != 32'h0200_0000) fail($sformatf("CAL reset value reads %08h", v));
+  run_xings(1);
+  reg_read(REG_ORBIT_LEN, v, 0);
+  if (v != ORBIT_LEN_RESET) fail($sformatf("ORBIT_LEN reset value reads %0d", v));
+  run_xings(20);
+endtask
+
+// ---------------------------------------------------------------- fast commands
+task automatic test_fc();
+  int unsigned v;
+  int t0;
+  int k;
+  int zeros;
+  int own_train;
+  int x;
+  int invalid_codes[8] = '{8'h00, 8'hFF, 8'hA4, 8'hAB, 8'h97, 8'hF1, 8'h54, 8'h5A};
+  string seq;
+  set_state('0, '0);
+  reg_write(REG_ORBIT_LEN, 24, 0);
+  reg_write(REG_BCR_VALUE, 0, 0);
+  run_xings(12);
+  // BCR on the last crossing of an orbit: one boundary
+  t0 = xing - LATENCY_XINGS - 1;
+  if (!bc_seen.exists(t0)) fail("no BC seen");
+  k = xing + 2;
+  while ((bc_seen[t0] + k - t0) % 24 != 23) k++;
+  fc_sched[k] = FC_BCR;
+  run_xings(k - xing + LATENCY_XINGS + 4);
+  zeros = 0;
+  seq   = "";
+  for (int t = k - 3; t <= k + 3; t++) begin
+    seq = {seq, $sformatf(" %0d", bc_seen[t])};
+    if (t >= k - 2 && t <= k + 2 && bc_seen[t] == 0) zeros++;
+  end
+  $display("FIGURE fc: BCR on the last crossing of an orbit (aligned %0d), BC%s; %0d boundary", k,
+           seq, zeros);
+  if (zeros != 1 || bc_seen[k] != 0) fail("BCR on the last crossing of an orbit: not one boundary");
+  // BCR with a value, and on the first crossing of an orbit
+  reg_write(REG_BCR_VALUE, 7, 0);
+  run_xings(2);
+  fc_sched[xing+3] = FC_BCR;
+  run_xings(10);
+  reg_write(REG_BCR_VALUE, 0, 0);
+  t0 = xing - LATENCY_XINGS - 1;
+  k  = xing + 2;
+  while ((bc_seen[t0] + k - t0) % 24 != 0) k++;
+  fc_sched[k] = FC_BCR;
+  run_xings(k - xing + 4);
+  // RESYNC under saturation, packer busy
+  set_traffic(TR_SAT, 0.0, 0.0);
+  for (int i = 0; i < 3; i++) begin
+    fc_sched[xing+3+lcg_range(rng, 0, 5)] = FC_RESYNC;
+    run_xings(12);
+  end
+  set_traffic(TR_MIX, 0.4, 0.0);
+  // TEST: single, back to back, and with a pattern write in force
+  for (int i = 0; i < TEST_PATTERN_REGS; i++) reg_write(REG_TEST_PATTERN + 4 * i, lcg_next(rng), 0);
+  x = xing + 2;
+  fc_sched[x] = FC_TEST;
+  fc_sched[x+1] = FC_TEST;
+  fc_sched[x+5] = FC_TEST;
+  run_xings(8);
+  // LINK_RESET: default TRAIN_LEN 16, restarted inside the window, then 3, 0 and 1
+  own_train = 0;
+  x = xing + 2;
+  fc_sched[x] = FC_LINK_RESET;
+  fc_sched[x+5] = FC_LINK_RESET;
+  own_train += 5 + 16;
+  run_xings(26);
+  reg_write(REG_TRAIN_LEN, 3, 0);
+  fc_sched[xing+2] = FC_LINK_RESET;
+  own_train += 3;
+  run_xings(8);
+  reg_write(REG_TRAIN_LEN, 0, 0);
+  fc_sched[xing+2] = FC_LINK_RESET;
+  run_xings(8);
+  reg_write(REG_TRAIN_LEN, 1, 0);
+  fc_sched[xing+2] = FC_LINK_RESET;
+  own_train += 1;
+  run_xings(8);
+  // invalid codes, missing strobes and off-phase strobes
+  for (int i = 0; i < 8; i++) fc_sched[xing+2+2*i] = invalid_codes[i];
+  fc_sched[xing+3] = -1;
+  fc_sched[xing+5] = -1;
+  for (int p = 1; p < 10; p++) fc_off_sched[xing+2+p] = p;
+  run_xings(24);
+  run_xings(LATENCY_XINGS + 2);
+  reg_read(REG_FC_CODE_ERR_CNT, v, 0);
+  $display("FIGURE fc: FC_CODE_ERR_CNT %0d (driven %0d)", v, n_fc_invalid);
+  if (v != n_fc_invalid) fail("FC_CODE_ERR_CNT differs from the invalid codes driven");
+  reg_read(REG_FC_PHASE_ERR_CNT, v, 0);
+  $display("FIGURE fc: FC_PHASE_ERR_CNT %0d (driven %0d)", v, n_fc_offphase);
+  if (v != n_fc_offphase) fail("FC_PHASE_ERR_CNT differs from the off-phase strobes driven");
+  reg_read(REG_TRAIN_DROP_CNT, v, 0);
+  $display("FIGURE fc: TRAIN_DROP_CNT %0d, training frames seen %0d, by the command list %0d", v,
+           n_train_seen, own_train);
+  if (v != own_train || n_train_seen != own_train) fail("training frame count");
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (!v[ERRS_FC]) fail("ERR_STATUS.FC not set");
+endtask
+
+// ---------------------------------------------------------------- missing beats
+task automatic check_miss_counts();
+  int unsigned v;
+  for (int m = 0; m < NUM_MODULES; m++) begin
+    reg_read(REG_FRAME_ERR_CNT + 4 * m, v, 0);
+    $display("FIGURE missing: module %0d FRAME_ERR_CNT %0d, arrivals with a missing beat %0d", m,
+             v, miss_count[m]);
+    if (v != miss_count[m])
+      fail($sformatf("FRAME_ERR_CNT[%0d] %0d, driven %0d", m, v, miss_count[m]));
+  end
+endtask
+
+task automatic test_missing();
+  int unsigned v;
+  set_state('0, '0);
+  set_traffic(TR_MIX, 0.4, 0.3);
+  run_xings(300);
+  set_traffic(TR_MIX, 0.4, 0.0);
+  run_xings(2);
+  check_miss_counts();
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (!v[ERRS_FRAME]) fail("ERR_STATUS.FRAME not set");
+  for (int m = 0; m < NUM_MODULES; m++) begin
+    reg_write(REG_FRAME_ERR_CNT + 4 * m, 0, 0);
+    miss_count[m] = 0;
+  end
+  set_traffic(TR_SHOWER, 0.4, 0.5);
+  run_xings(150);
+  set_traffic(TR_SHOWER, 0.4, 0.0);
+  run_xings(2);
+  check_miss_counts();
+endtask
+
+// ---------------------------------------------------------------- reset under traffic
+task automatic test_reset();
+  reg_op op;
+  for (int round = 0; round < 4; round++) begin
+    if (round > 0) start(-1, 2, FC_BCR);
+    for (int m = 0; m < NUM_MODULES; m++)
+    if (lcg_range(rng, 0, 1) == 0) set_align(m, lcg_range(rng, 0, 15));
+    set_traffic(TR_MIX, 0.4, 0.02);
+    set_fc_rates(0.02, 0.04, 0.01, 0.01);
+    set_state(random_mask(15), '0);
+    run_xings(lcg_range(rng, 30, 150));
+    if (lcg_range(rng, 0, 1) == 0) op = reg_at(-1, 0, 1, REG_CTRL, 1, 0);  // in flight at reset
+    repeat (lcg_range(rng, 0, 9)) tick();
+    $display("FIGURE reset: round %0d, reset after %0d crossings locked, on phase %0d", round,
+             xing, phase);
+  end
+endtask
+
+// ---------------------------------------------------------------- worst-case accumulator
+// Every weight and bias equal, every activation 255: latents by hand against the model.
+function automatic int hand_latent(input int w1v, input int w2v, input int b1, input int b2,
+                                   input int sh1, input int sh2, output int pre2_out);
+  int taps;
+  int pre;
+  int y;
+  int sum1;
+  int row;
+  int col;
+  bit present;
+  sum1 = 0;
+  for (int oy = 0; oy < 4; oy++) begin
+    for (int ox = 0; ox < 4; ox++) begin
+      taps = 0;
+      for (int dy = 0; dy < 3; dy++) begin
+        for (int dx = 0; dx < 3; dx++) begin
+          row = 2 * oy + dy;
+          col = 2 * ox + dx;
+          present = row < 8 && col < 8 && !(row >= 4 && col >= 4);
+          if (present) taps++;
+        end
+      end
+      pre = b1 + w1v * 255 * taps;
+      pre = (pre < 0) ? 0 : pre;
+      y   = (sh1 == 0) ? pre : (pre + (1 << (sh1 - 1))) >> sh1;
+      sum1 += 4 * ((y > 255) ? 255 : y);  // four filters alike
+    end
+  end
+  pre = b2 + w2v * sum1;
+  pre2_out = pre;
+  pre = (pre < 0) ? 0 : pre;
+  y = (sh2 == 0) ? pre : (pre + (1 << (sh2 - 1))) >> sh2;
+  return (y > 63) ? 63 : y;
+endfunction
+
+task automatic test_worstcase();
+  int unsigned img[CTX_IMAGE_WORDS];
+  int variants[7][6] = '{
+      '{31, 31, 16383, 16383, 0, 12},
+      '{31, 31, 16383, 16383, 0, 13},
+      '{31, 31, 16383, 16383, 0, 14},
+      '{31, 31, 16383, 16383, 0, 15},
+      '{31, 31, 16383, 16383, 12, 13},
+      '{31, -31, 16383, -16384, 0, 12},
+      '{-31, 31, -16384, 16383, 0, 13}
+  };
+  int hand;
+  int pre2;
+  int lat[NUM_LATENTS];
+  real reals[NUM_LATENTS];
+  set_traffic(TR_SAT, 0.0, 0.0);
+  for (int v = 0; v < 7; v++) begin
+    set_state('1, '0);
+    run_xings(LATENCY_XINGS);  // frames in flight have read their context
+    gen_uniform_context(variants[v][0], variants[v][1], variants[v][2], variants[v][3],
+                        variants[v][4], variants[v][5]);
+    pack_context(img);
+    for (int b = 0; b < NUM_MODULES; b++) bank_load(b, img);
+    set_state('0, '0);
+    run_xings(12);
+    hand = hand_latent(
+        variants[v][0],
+        variants[v][1],
+        variants[v][2],
+        variants[v][3],
+        variants[v][4],
+        variants[v][5],
+        pre2
+    );
+    trl_model_latents(xing - 8, 0, lat, reals);
+    $display(
+        "FIGURE worstcase: w1 %0d w2 %0d bias %0d/%0d shifts %0d/%0d: pre2 %0d, latent by hand %0d, model %0d (double %f)",
+        variants[v][0], variants[v][1], variants[v][2], variants[v][3], variants[v][4],
+        variants[v][5], pre2, hand, lat[0], reals[0]);
+    for (int n = 0; n < NUM_LATENTS; n++) begin
+      if (lat[n] != hand) fail($sformatf("model latent %0d is %0d, by hand %0d", n, lat[n], hand));
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------- SECDED upsets
+task automatic test_secded();
+  run_xings(2);
+  // while quarantined and REPORT_CORRECTED clear: no output bit depends on the flip time
+  bank_flip(0, CTX_WORDS * 3 + 0, 39'h1 << 5);  // data bit, layer-1 view
+  bank_flip(1, CTX_WORDS * 7 + 5, 39'h1 << (DATA_BITS + 2));  // check bit, layer-2 view
+  bank_flip(2, CTX_WORDS * 9 + CTX_PARAM_WORD, 39'h3);  // double: threshold word poisoned
+  bank_flip(3, CTX_WORDS * 1 + CTX_PARAM_WORD, 39'h1 << 31);  // bias word, layer-1 view
+  bank_flip(NUM_MODULES, CTX_WORDS * 4 + 9, 39'h3 << 10);  // staging bank
+  run_xings(2);
+  set_state('0, random_mask(50));
+  run_xings(60);
+  reg_write(REG_CTRL, 1, 0);
+  run_xings(60);
+  void'(reg_at(xing + 1, lcg_range(rng, 0, 9), 1, REG_CTRL, 0, 0));
+  run_xings(30);
+endtask
+
+// ---------------------------------------------------------------- target: fairness
+task automatic test_fairness();
+  longint lo;
+  longint hi;
+  int n_trunc;
+  logic [NUM_MODULES-1:0] quar;
+  string names[4] = '{
+      "module 0 full, others 40%",
+      "all saturated",
+      "all saturated, module 5 quarantined",
+      "modules 0 and 1 full, others 40%"
+  };
+  set_state('0, '0);
+  for (int sc = 0; sc < 4; sc++) begin
+    set_traffic(TR_OCC, 0.4, 0.0);
+    if (sc == 1 || sc == 2) set_traffic(TR_SAT, 0.0, 0.0);
+    tr_mode[0] = TR_SAT;
+    if (sc == 3) tr_mode[1] = TR_SAT;
+    quar = '0;
+    if (sc == 2) quar[5%NUM_MODULES] = 1'b1;
+    set_state(quar, '0);
+    run_xings(2);
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      fair_bits[m] = 0;
+      fair_always_trunc[m] = 1;
+    end
+    fair_frames = 0;
+    fair_start = xing + 1;
+    fair_len = 4096;
+    meas = MEAS_FAIR;
+    run_xings(fair_len + LATENCY_XINGS + 2);
+    meas = MEAS_NONE;
+    lo = -1;
+    hi = -1;
+    n_trunc = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!fair_always_trunc[m]) continue;
+      n_trunc++;
+      if (lo < 0 || fair_bits[m] < lo) lo = fair_bits[m];
+      if (hi < 0 || fair_bits[m] > hi) hi = fair_bits[m];
+    end
+    $display(
+        "FIGURE fairness: %s: %0d modules truncated in every one of %0d crossings, bits above the guarantee %0d..%0d, spread %0d (target <= 100)",
+        names[sc], n_trunc, fair_frames, lo, hi, hi - lo);
+    if (fair_frames != fair_len)
+      fail($sformatf("fairness window measured %0d frames", fair_frames));
+    if (n_trunc > 0 && hi - lo > 100) fail($sformatf("fairness spread %0d above 100", hi - lo));
+  end
+  $display("FIGURE fairness: packets within their guarantee truncated: %0d (target 0)",
+           fair_violations);
+endtask
+
+// ---------------------------------------------------------------- target: accuracy
+task automatic test_accuracy();
+  int  x;
+  int  i;
+  real share;
+  $display(
+      "RULE images: 2-D Gaussian, centre on a random cell +-0.5, sigma U[0.6, 2.0] cells, energy log-U[50, 12800], codes rounded down");
+  $display(
+      "RULE contexts: weights U[-31, 31] from the seeded LCG, SHIFT_L1 = ceil(log2(3 * 31)) = 7, SHIFT_L2 = ceil(log2(8 * 31)) + 2 = 10, biases U[-4, 4] output LSB, threshold 0");
+  $display("RULE calibration: pedestal U[0, 3], gain U[448, 576], SHIFT_IN 1");
+  set_traffic(TR_SHOWER, 0.0, 0.0);
+  x = xing + 1;
+  i = 0;
+  for (int m = 0; m < NUM_MODULES; m++) begin
+    void'(reg_at(x + i, 0, 1, REG_SHIFT_IN + 4 * m, 1, 0));
+    i++;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      void'(reg_at(
+          x + i,
+          lcg_range(
+              rng, 0, 9
+          ),
+          1,
+          REG_CAL + 256 * m + 4 * c,
+          lcg_range(
+              rng, 0, 3
+          ) | (lcg_range(
+              rng, 448, 576
+          ) << 16),
+          0
+      ));
+      i++;
+    end
+  end
+  while (reg_q.size() != 0 || reg_cur != null) tick();
+  set_state('0, '0);
+  run_xings(4);
+  meas = MEAS_ACC;
+  run_xings(1200);
+  meas  = MEAS_NONE;
+  share = (acc_total == 0) ? 0.0 : 100.0 * real'(acc_total - acc_miss) / real'(acc_total);
+  $display(
+      "FIGURE accuracy: %0d of %0d latents within 1 LSB of the double path: %f%% (target >= 99.5%%)",
+      acc_total - acc_miss, acc_total, share);
+  if (share < 99.5) fail("accuracy below 99.5%");
+endtask
+
+// ---------------------------------------------------------------- target: latency
+task automatic test_latency();
+  int a;
+  int stop;
+  set_traffic(TR_ZERO, 0.0, 0.0);
+  for (int m = 0; m < NUM_MODULES; m++) set_align(m, lcg_range(rng, 0, 15));
+  set_state('0, '0);
+  run_xings(20);
+  stop = xing + 800;
+  for (int m = 0; m < NUM_MODULES; m++) begin
+    a = xing + 3 + lcg_range(rng, 0, 10);
+    while (a < stop) begin
+      impulse_at[16*a+m] = 1;
+      lat_pending[m].push_back(a);
+      a += 25 + lcg_range(rng, 0, 15);
+    end
+  end
+  meas = MEAS_LAT;
+  run_xings(stop - xing + 30);
+  meas = MEAS_NONE;
+  $display(
+      "FIGURE latency: %0d impulses, latency %0d..%0d crossings after the aligned input (target 6)",
+      lat_count, lat_min, lat_max);
+  if (lat_count == 0 || lat_min != LATENCY_XINGS || lat_max != LATENCY_XINGS)
+    fail("latency not constant 6");
+endtask
+
+task automatic run_test(input string name);
+  int profile;
+  int max_threshold;
+  int code;
+  // set-up and end of test have one copy each: the tasks are inlined at every call
+  case (name)
+    "smoke": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "random": begin
+      profile = -1;
+      max_threshold = 3;
+      code = (lcg_range(rng, 0, 1) == 0) ? FC_IDLE : FC_BCR;
+    end
+    "align_delay": begin
+      profile = CTX_POSITIVE;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "config": begin
+      profile = -1;
+      max_threshold = 2;
+      code = FC_IDLE;
+    end
+    "regs": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "fc": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "missing": begin
+      profile = -1;
+      max_threshold = 2;
+      code = FC_IDLE;
+    end
+    "reset": begin
+      profile = -1;
+      max_threshold = 2;
+      code = FC_BCR;
+    end
+    "worstcase": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "secded": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "fairness": begin
+      profile = CTX_POSITIVE;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "accuracy": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    "latency": begin
+      profile = CTX_POSITIVE;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
+    default: begin
+      $display("RESULT FAIL test=%s seed=%0d: unknown test", name, seed);
+      $finish;
+    end
+  endcase
+  start(profile, max_threshold, code);
+  case (name)
+    "smoke": test_smoke();
+    "random": test_random();
+    "align_delay": test_align_delay();
+    "config": test_config();
+    "regs": test_regs();
+    "fc": test_fc();
+    "missing": test_missing();
+    "reset": test_reset();
+    "worstcase": test_worstcase();
+    "secded": test_secded();
+    "fairness": test_fairness();
+    "accuracy": test_accuracy();
+    "latency": test_latency();
+    default: ;
+  endcase
+  finish_test();
+endtask
+/* verilator lint_on WIDTHEXPAND */

@@ -1,0 +1,755 @@
+`timescale 1ns / 1ps
+// Trelleborg-AE top-level testbench: input, fast-command and register-bus BFMs, backdoors, lane
+// monitor and a scoreboard against the C reference model. +TEST=name +SEED=n pick the run.
+module tb_top;
+  import trl_pkg::*;
+
+  localparam int MAX_MISMATCHES = 4;
+  localparam int RSP_TIMEOUT = 4;
+  localparam int STATE_PHASE = 5;  // module-state backdoor writes land on this phase
+  localparam logic [6:0] I2C_ADDR = 7'h52;
+
+  `include "tb_dpi.svh"
+  `include "tb_gen.svh"
+
+  // ---------------------------------------------------------------- DUT
+  logic                                  clk;
+  logic                                  rst_n = 1'b0;
+  logic [NUM_MODULES-1:0]                in_valid = '0;
+  logic [NUM_MODULES-1:0][BEAT_BITS-1:0] in_data = '0;
+  logic                                  fc_strobe = 1'b0;
+  logic [            7:0]                fc_code = '0;
+  logic [  NUM_LANES-1:0][LANE_BITS-1:0] lane_data;
+  logic                                  lane_sof;
+  logic                                  i2c_sda_oe;
+  logic                                  alarm;
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;  // 400 MHz
+
+  trl_top dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .in_valid_i  (in_valid),
+      .in_data_i   (in_data),
+      .fc_strobe_i (fc_strobe),
+      .fc_code_i   (fc_code),
+      .lane_data_o (lane_data),
+      .lane_sof_o  (lane_sof),
+      .i2c_scl_i   (1'b1),
+      .i2c_sda_i   (1'b1),
+      .i2c_sda_oe_o(i2c_sda_oe),
+      .i2c_addr_i  (I2C_ADDR),
+      .alarm_o     (alarm)
+  );
+
+  // ---------------------------------------------------------------- run state
+  string           test_name = "smoke";
+  int unsigned     seed = 1;
+  /* verilator lint_off UNUSEDSIGNAL */  // read through inout arguments only
+  longint unsigned rng;  // traffic stream
+  /* verilator lint_on UNUSEDSIGNAL */
+  longint          max_cycles = 2_000_000;
+  int              errors = 0;
+  int              frame_mismatches = 0;
+  int              frames_checked = 0;
+  bit              finishing = 0;
+  bit              trace_reg = 0;
+  int              show_frames = 0;  // print the first frames decoded
+  int              inject_at = -1;  // corrupt the frame of this aligned crossing
+  int              run_len = 1500;  // crossings of the random and config tests
+  int              max_mismatches = MAX_MISMATCHES;
+
+  // Crossing counters of the cycle being driven; valid once locked.
+  bit              locked = 0;
+  int              xing;
+  int              phase;
+  longint          cycle;
+  bit              lock_req = 0;
+  int              lock_code = int'(FC_IDLE);
+
+  // ---------------------------------------------------------------- input BFM
+  typedef enum int {
+    TR_ZERO,
+    TR_SHOWER,
+    TR_OCC,
+    TR_SAT,
+    TR_RANDOM,
+    TR_MIX
+  } traffic_e;
+
+  traffic_e tr_mode[NUM_MODULES];
+  real tr_occ[NUM_MODULES];
+  real tr_miss[NUM_MODULES];  // chance that an arrival misses beats
+  bit impulse_at[int];  // key 16 * crossing + module: saturated arrival
+  int cur_codes[NUM_MODULES][NUM_CELLS];
+  logic [NUM_BEATS-1:0] cur_valid[NUM_MODULES];
+  int miss_count[NUM_MODULES];  // arrivals with a missing beat since the last clear
+
+  // ---------------------------------------------------------------- fast-command BFM
+  int fc_sched[int];  // crossing -> code, -1 no strobe
+  int fc_off_sched[int];  // crossing -> phase of an extra off-phase strobe
+  real fc_p_none = 0.0;
+  real fc_p_cmd = 0.0;
+  real fc_p_invalid = 0.0;
+  real fc_p_offphase = 0.0;
+  real fc_p_link_reset = 0.15;  // share of LINK_RESET among random commands
+  int fc_off_cur = -1;
+  int n_fc_invalid = 0;
+  int n_fc_offphase = 0;
+
+  // ---------------------------------------------------------------- module state backdoor
+  logic [NUM_MODULES-1:0] st_quar = '1;
+  logic [NUM_MODULES-1:0] st_sel = '0;
+  logic [NUM_MODULES-1:0] sched_quar[int];
+  logic [NUM_MODULES-1:0] sched_sel[int];
+  int align_delay[NUM_MODULES];
+
+  // ---------------------------------------------------------------- register bus backdoor
+  // Members are read through handles, which the unused-signal check does not follow.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+  class reg_op;
+    bit          write;
+    int          addr;
+    int unsigned data;
+    int          at_xing      = -1;  // -1: as soon as the bus is free
+    int          at_phase     = 0;
+    bit          busy_ok      = 0;  // may be the second write of a crossing
+    int          expect_code  = -1;  // code the specification gives, -1 not checked
+    bit          done         = 0;
+    bit          dropped      = 0;
+    int          req_xing;
+    int          req_phase;
+    int          model_err;
+    int unsigned model_rdata;
+    bit          rsp_ok;
+    int          rsp_err;
+    int unsigned rsp_rdata;
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
+
+  reg_op        reg_q                                                                  [$];
+  reg_op        reg_cur = null;
+  int           reg_wait = 0;
+  int           next_write_xing = 0;  // first crossing a new write may be requested in
+  logic         bd_req_valid = 1'b0;
+  logic         bd_req_write = 1'b0;
+  logic  [15:0] bd_req_addr = '0;
+  logic  [31:0] bd_req_wdata = '0;
+
+  // The bus engine is not built: the backdoor owns the request side for the whole run.
+  initial begin
+    force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
+    force dut.u_i2c.reg_bus.req_write = bd_req_write;
+    force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
+    force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
+  end
+
+  // ---------------------------------------------------------------- context backdoor
+  logic [CODEWORD_BITS-1:0] bd_image      [CTX_IMAGE_WORDS];
+  int                       bd_bank = 0;
+  logic [              7:0] bd_word = '0;
+  logic [CODEWORD_BITS-1:0] bd_mask = '0;
+  bit                       bd_flip = 0;
+  int                       bd_req_id = 0;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_bd
+    always @(bd_req_id) begin
+      if (bd_bank == b) begin
+        if (bd_flip) begin
+          dut.u_ctx.g_bank[b].u_bank.mem_q[bd_word] <= dut.u_ctx.g_bank[b].u_bank.mem_q[bd_word] ^
+              bd_mask;
+        end else begin
+          for (int i = 0; i < CTX_IMAGE_WORDS; i++) begin
+            dut.u_ctx.g_bank[b].u_bank.mem_q[i] <= bd_image[i];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- monitor and measurements
+  logic [LANE_BITS-1:0] seen_words       [ LINK_WORDS];
+  int                   dec_hdr          [NUM_MODULES];
+  int                   dec_pres         [NUM_MODULES];
+  int                   dec_len          [NUM_MODULES];
+  int                   dec_lat          [NUM_MODULES] [NUM_LATENTS];
+  int                   n_train_seen = 0;
+  int                   bc_seen          [int];
+
+  typedef enum int {
+    MEAS_NONE,
+    MEAS_FAIR,
+    MEAS_ACC,
+    MEAS_LAT
+  } meas_e;
+  meas_e  meas = MEAS_NONE;
+
+  // fairness
+  int     fair_start = 0;
+  int     fair_len = 0;
+  longint fair_bits           [NUM_MODULES];
+  bit     fair_always_trunc   [NUM_MODULES];
+  int     fair_violations = 0;
+  int     fair_frames = 0;
+  // accuracy
+  longint acc_total = 0;
+  longint acc_miss = 0;
+  // latency: pending impulses per module as arrival crossings
+  int     lat_pending         [NUM_MODULES] [$];
+  int     lat_min = 1000;
+  int     lat_max = -1000;
+  int     lat_count = 0;
+  int     lat_bad = 0;
+  int     lat_by_delay_min    [         16];
+  int     lat_by_delay_max    [         16];
+  int     lat_by_delay_n      [         16];
+
+  // ================================================================ helpers
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR test=%s seed=%0d crossing=%0d phase=%0d: %s", test_name, seed, xing, phase,
+             msg);
+  endfunction
+
+  function automatic bit fc_code_valid(input int code);
+    return code == int'(FC_IDLE) || code == int'(FC_BCR) || code == int'(FC_RESYNC) ||
+        code == int'(FC_TEST) || code == int'(FC_LINK_RESET);
+  endfunction
+
+  // Bits [pos, pos + width) of a frame, first bit as MSB (Lane frame).
+  function automatic int frame_bits(input logic [LANE_BITS-1:0] w[LINK_WORDS], input int pos,
+                                    input int width);
+    int v;
+    int bitpos;
+    v = 0;
+    for (int k = 0; k < width; k++) begin
+      bitpos = pos + k;
+      v = (v << 1) | int'(w[bitpos/16][15-(bitpos%16)]);
+    end
+    return v;
+  endfunction
+
+  // Walk the packets of a frame (module order, Q packets header only) into dec_*.
+  function automatic void decode_frame(input logic [LANE_BITS-1:0] w[LINK_WORDS]);
+    int pos;
+    pos = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      dec_hdr[m]  = -1;
+      dec_pres[m] = 0;
+      dec_len[m]  = 0;
+      for (int n = 0; n < NUM_LATENTS; n++) dec_lat[m][n] = -1;
+      if (pos + int'(BASE_PKT_BITS) > int'(LINK_BITS) && pos + int'(HDR_BITS) > int'(LINK_BITS))
+        continue;
+      dec_hdr[m] = frame_bits(w, pos, HDR_BITS);
+      if (dec_hdr[m][1]) begin
+        dec_len[m] = HDR_BITS;
+        pos += HDR_BITS;
+        continue;
+      end
+      if (pos + int'(BASE_PKT_BITS) > int'(LINK_BITS)) begin
+        dec_len[m] = -1;
+        pos = LINK_BITS;
+        continue;
+      end
+      dec_pres[m] = frame_bits(w, pos + HDR_BITS, MAP_BITS);
+      pos += BASE_PKT_BITS;
+      for (int n = 0; n < NUM_LATENTS; n++) begin
+        if (dec_pres[m][n] && pos + int'(LATENT_BITS) <= int'(LINK_BITS)) begin
+          dec_lat[m][n] = frame_bits(w, pos, LATENT_BITS);
+          pos += LATENT_BITS;
+        end
+      end
+      dec_len[m] = BASE_PKT_BITS + LATENT_BITS * $countones(dec_pres[m]);
+    end
+  endfunction
+
+  function automatic string packet_str(input int m);
+    string s;
+    if (dec_hdr[m] < 0) return $sformatf("m%0d: beyond the frame", m);
+    s = $sformatf(
+        "m%0d: hdr %04h [module %0d bc %0d T%0d Q%0d C%0d]",
+        m,
+        dec_hdr[m],
+        dec_hdr[m] >> 12,
+        (dec_hdr[m] >> 3) & 511,
+        (dec_hdr[m] >> 2) & 1,
+        (dec_hdr[m] >> 1) & 1,
+        dec_hdr[m] & 1
+    );
+    if (!dec_hdr[m][1]) begin
+      s = {s, $sformatf(" presence %03h latents", dec_pres[m])};
+      for (int n = 0; n < NUM_LATENTS; n++)
+      if (dec_pres[m][n]) s = {s, $sformatf(" %0d:%0d", n, dec_lat[m][n])};
+    end
+    return {s, $sformatf(" len %0d", dec_len[m])};
+  endfunction
+
+  function automatic void report_mismatch(
+      input int t, input logic [LANE_BITS-1:0] exp_w[LINK_WORDS], input int train);
+    string exp_s[NUM_MODULES];
+    int    shown;
+    $display("MISMATCH test=%s seed=%0d frame sent in crossing %0d, aligned crossing %0d%s",
+             test_name, seed, t + LATENCY_XINGS, t,
+             (train != 0) ? " (training frame expected)" : "");
+    decode_frame(exp_w);
+    for (int m = 0; m < NUM_MODULES; m++) exp_s[m] = packet_str(m);
+    decode_frame(seen_words);
+    shown = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (exp_s[m] != packet_str(m)) begin
+        $display("  expected %s", exp_s[m]);
+        $display("  seen     %s", packet_str(m));
+        shown++;
+      end
+    end
+    for (int w = 0; w < int'(LINK_WORDS); w++) begin
+      if (exp_w[w] != seen_words[w]) begin
+        $display("  word %0d (lane %0d phase %0d): expected %04h seen %04h", w, w % NUM_LANES,
+                 w / NUM_LANES, exp_w[w], seen_words[w]);
+      end
+    end
+    if (shown == 0) $display("  packets agree; difference in the zero fill");
+  endfunction
+
+  // ================================================================ monitor and scoreboard
+  function automatic void measure_frame(input int t);
+    int len[NUM_MODULES];
+    int ovl[NUM_MODULES];
+    int granted[NUM_MODULES];
+    int lat[NUM_LATENTS];
+    real reals[NUM_LATENTS];
+    int arrival;
+    int aligned;
+    int sent;
+    decode_frame(seen_words);
+    if (dec_hdr[0] >= 0) bc_seen[t] = (dec_hdr[0] >> 3) & 511;
+    case (meas)
+      MEAS_FAIR: begin
+        if (t >= fair_start && t < fair_start + fair_len) begin
+          trl_model_grants(t, len, ovl, granted);
+          fair_frames++;
+          for (int m = 0; m < NUM_MODULES; m++) begin
+            fair_bits[m] += 6 * granted[m];
+            if (!dec_hdr[m][2]) fair_always_trunc[m] = 0;
+            if (ovl[m] == 0 && (dec_hdr[m][2] || dec_len[m] != len[m])) begin
+              fair_violations++;
+              fail($sformatf(
+                   "module %0d within its guarantee (L %0d) truncated, aligned %0d", m, len[m], t));
+            end
+          end
+        end
+      end
+      MEAS_ACC: begin
+        for (int m = 0; m < NUM_MODULES; m++) begin
+          if (dec_hdr[m] < 0 || dec_hdr[m][1]) continue;
+          trl_model_latents(t, m, lat, reals);
+          for (int n = 0; n < NUM_LATENTS; n++) begin
+            acc_total++;
+            if (real'(lat[n]) - reals[n] > 1.0 || reals[n] - real'(lat[n]) > 1.0) begin
+              acc_miss++;
+              $display("ACCURACY MISS aligned %0d module %0d latent %0d: hardware %0d double %f",
+                       t, m, n, lat[n], reals[n]);
+            end
+          end
+        end
+      end
+      MEAS_LAT: begin
+        sent = t + LATENCY_XINGS;
+        for (int m = 0; m < NUM_MODULES; m++) begin
+          if (lat_pending[m].size() == 0) continue;
+          arrival = lat_pending[m][0];
+          aligned = arrival + align_delay[m];
+          if (sent > arrival && dec_hdr[m] >= 0 && !dec_hdr[m][1] && dec_pres[m] != 0) begin
+            void'(lat_pending[m].pop_front());
+            lat_count++;
+            lat_min = (sent - aligned < lat_min) ? sent - aligned : lat_min;
+            lat_max = (sent - aligned > lat_max) ? sent - aligned : lat_max;
+            if (lat_by_delay_n[align_delay[m]] == 0 || sent - aligned < lat_by_delay_min[align_delay[m]])
+              lat_by_delay_min[align_delay[m]] = sent - aligned;
+            if (lat_by_delay_n[align_delay[m]] == 0 || sent - aligned > lat_by_delay_max[align_delay[m]])
+              lat_by_delay_max[align_delay[m]] = sent - aligned;
+            lat_by_delay_n[align_delay[m]]++;
+            if (sent - aligned != LATENCY_XINGS) begin
+              lat_bad++;
+              fail($sformatf(
+                   "module %0d delay %0d: impulse arrived %0d seen in crossing %0d, latency %0d",
+                   m,
+                   align_delay[m],
+                   arrival,
+                   sent,
+                   sent - aligned
+                   ));
+            end
+          end else if (sent > aligned + LATENCY_XINGS + 8) begin
+            void'(lat_pending[m].pop_front());
+            lat_bad++;
+            fail($sformatf(
+                 "module %0d delay %0d: impulse of crossing %0d never seen",
+                 m,
+                 align_delay[m],
+                 arrival
+                 ));
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void check_frame(input int t);
+    int unsigned                 exp_raw   [LINK_WORDS];
+    logic        [LANE_BITS-1:0] exp_w     [LINK_WORDS];
+    int                          train;
+    bit                          bad;
+    bit                          all_train;
+    train = trl_model_frame(t, exp_raw);
+    if (t == inject_at) seen_words[0] ^= 16'h0100;  // self-check of the scoreboard
+    if (frames_checked < show_frames) begin
+      decode_frame(seen_words);
+      $display("FRAME aligned %0d%s", t, (train != 0) ? " training" : "");
+      for (int m = 0; m < NUM_MODULES; m++) $display("  %s", packet_str(m));
+    end
+    bad = 0;
+    all_train = 1;
+    for (int w = 0; w < int'(LINK_WORDS); w++) begin
+      exp_w[w] = exp_raw[w][LANE_BITS-1:0];
+      if (exp_w[w] != seen_words[w]) bad = 1;
+      if (seen_words[w] != TRAIN_WORD) all_train = 0;
+    end
+    frames_checked++;
+    if (all_train) n_train_seen++;
+    if (bad) begin
+      frame_mismatches++;
+      errors++;
+      report_mismatch(t, exp_w, train);
+      if (frame_mismatches >= max_mismatches && !finishing) begin
+        $display(
+            "RESULT FAIL test=%s seed=%0d errors=%0d frames=%0d (stopped after %0d mismatches)",
+            test_name, seed, errors, frames_checked, frame_mismatches);
+        $finish;
+      end
+    end
+    if (!all_train) measure_frame(t);
+  endfunction
+
+  function automatic void monitor_cycle();
+    if (i2c_sda_oe !== 1'b0) fail("i2c_sda_oe_o is not 0");
+    if (!locked || xing < int'(LATENCY_XINGS)) begin
+      if (lane_sof !== 1'b0 || lane_data !== '0) begin
+        fail($sformatf(
+             "output before the first frame (locked %0d): sof %b data %h",
+             locked,
+             lane_sof,
+             lane_data
+             ));
+      end
+      return;
+    end
+    if (lane_sof !== (phase == 0))
+      fail($sformatf("lane_sof_o is %b on phase %0d", lane_sof, phase));
+    for (int l = 0; l < int'(NUM_LANES); l++) seen_words[phase*NUM_LANES+l] = lane_data[l];
+    if (phase == CYCLES_PER_XING - 1) check_frame(xing - LATENCY_XINGS);
+  endfunction
+
+  // ================================================================ drivers
+  function automatic void gen_arrival(input int m);
+    int                       codes[NUM_CELLS];
+    traffic_e                 mode;
+    int                       pick;
+    logic     [NUM_BEATS-1:0] mask;
+    mode = tr_mode[m];
+    if (impulse_at.exists(16 * xing + m)) begin
+      mode = TR_SAT;
+      impulse_at.delete(16 * xing + m);
+    end
+    if (mode == TR_MIX) begin
+      pick = lcg_range(rng, 0, 99);
+      mode = (pick < 50) ? TR_SHOWER : (pick < 75) ? TR_OCC : (pick < 80) ? TR_SAT :
+          (pick < 90) ? TR_ZERO : TR_RANDOM;
+    end
+    case (mode)
+      TR_SHOWER: gen_shower(rng, codes);
+      TR_OCC:    gen_occupancy(rng, (tr_mode[m] == TR_MIX) ? lcg_real(rng) : tr_occ[m], codes);
+      TR_SAT:    gen_saturated(rng, codes);
+      TR_RANDOM: gen_random_codes(rng, codes);
+      default:   for (int c = 0; c < NUM_CELLS; c++) codes[c] = 0;
+    endcase
+    mask = '1;
+    if (lcg_real(rng) < tr_miss[m]) begin
+      if (lcg_range(rng, 0, 4) == 0) mask = '0;
+      else begin
+        for (int b = 0; b < NUM_BEATS; b++) if (lcg_range(rng, 0, 3) == 0) mask[b] = 1'b0;
+        mask[lcg_range(rng, 0, NUM_BEATS-1)] = 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CELLS; c++) cur_codes[m][c] = codes[c];
+    cur_valid[m] = mask;
+    if (mask != '1) miss_count[m]++;
+    trl_model_input(xing, m, codes, int'(mask));
+  endfunction
+
+  function automatic int random_fc_code();
+    real r;
+    int  pick;
+    r = lcg_real(rng);
+    if (r < fc_p_none) return -1;
+    r -= fc_p_none;
+    if (r < fc_p_invalid) begin
+      do pick = lcg_range(rng, 0, 255); while (fc_code_valid(pick));
+      return pick;
+    end
+    r -= fc_p_invalid;
+    if (r < fc_p_cmd) begin
+      if (lcg_real(rng) < fc_p_link_reset) return int'(FC_LINK_RESET);
+      pick = lcg_range(rng, 0, 2);
+      return (pick == 0) ? int'(FC_BCR) : (pick == 1) ? int'(FC_RESYNC) : int'(FC_TEST);
+    end
+    return int'(FC_IDLE);
+  endfunction
+
+  function automatic void plan_xing();
+    int code;
+    if (xing == 0) code = lock_code;
+    else if (fc_sched.exists(xing)) begin
+      code = fc_sched[xing];
+      fc_sched.delete(xing);
+    end else code = random_fc_code();
+    fc_strobe = (code >= 0);
+    fc_code   = (code >= 0) ? 8'(code) : 8'(lcg_next(rng));
+    if (code >= 0) begin
+      trl_model_fc(xing, code);
+      if (!fc_code_valid(code)) n_fc_invalid++;
+    end
+    fc_off_cur = -1;
+    if (fc_off_sched.exists(xing)) begin
+      fc_off_cur = fc_off_sched[xing];
+      fc_off_sched.delete(xing);
+    end else if (lcg_real(rng) < fc_p_offphase) fc_off_cur = lcg_range(rng, 1, 9);
+    for (int m = 0; m < NUM_MODULES; m++) gen_arrival(m);
+  endfunction
+
+  function automatic void drive_junk(input bit strobes);
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      in_valid[m] = lcg_next(rng) % 2 == 1;
+      in_data[m]  = BEAT_BITS'({lcg_next(rng), lcg_next(rng)});
+    end
+    fc_strobe = strobes && (lcg_range(rng, 0, 9) == 0);
+    fc_code   = 8'(lcg_next(rng));
+  endfunction
+
+  function automatic void drive_inputs();
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (phase < int'(NUM_BEATS) && cur_valid[m][phase]) begin
+        in_valid[m] = 1'b1;
+        for (int j = 0; j < int'(CODES_PER_BEAT); j++)
+        in_data[m][CODE_BITS*j+:CODE_BITS] = 9'(cur_codes[m][CODES_PER_BEAT*phase+j]);
+      end else begin
+        // ignored: phases 8 and 9, and beats with valid low
+        in_valid[m] = (phase < int'(NUM_BEATS)) ? 1'b0 : (lcg_next(rng) % 2 == 1);
+        in_data[m]  = BEAT_BITS'({lcg_next(rng), lcg_next(rng)});
+      end
+    end
+    if (phase != 0) begin
+      fc_strobe = (phase == fc_off_cur);
+      fc_code   = 8'(lcg_next(rng));
+      if (fc_strobe) begin
+        trl_model_fc_offphase(xing);
+        n_fc_offphase++;
+      end
+    end
+  endfunction
+
+  function automatic void apply_state();
+    logic [NUM_MODULES-1:0] q;
+    logic [NUM_MODULES-1:0] s;
+    if (phase != STATE_PHASE || !sched_quar.exists(xing)) return;
+    q = sched_quar[xing];
+    s = sched_sel[xing];
+    sched_quar.delete(xing);
+    sched_sel.delete(xing);
+    for (int i = 0; i < 3; i++) begin
+      dut.u_ctx.u_quarantine.copy_q[i]  <= q;
+      dut.u_ctx.u_sel_staging.copy_q[i] <= s;
+    end
+    for (int m = 0; m < NUM_MODULES; m++) trl_model_module_state(xing, m, int'(q[m]), int'(s[m]));
+    st_quar = q;
+    st_sel  = s;
+  endfunction
+
+  function automatic void reg_complete(input reg_op op);
+    bit exp_ok;
+    op.rsp_ok = dut.u_i2c.reg_bus.rsp_ok;
+    op.rsp_err = int'(dut.u_i2c.reg_bus.rsp_err);
+    op.rsp_rdata = dut.u_i2c.reg_bus.rsp_rdata;
+    op.done = 1;
+    exp_ok = (op.model_err == 0);
+    if (trace_reg) begin
+      $display(
+          "REG %s %04h data %08h at (%0d, %0d): model err %02h rdata %08h, DUT ok %0d err %02h rdata %08h",
+          op.write ? "write" : "read ", op.addr, op.data, op.req_xing, op.req_phase, op.model_err,
+          op.model_rdata, op.rsp_ok, op.rsp_err, op.rsp_rdata);
+    end
+    if (op.rsp_ok != exp_ok || (!exp_ok && op.rsp_err != op.model_err) ||
+        (!op.write && op.rsp_rdata != op.model_rdata)) begin
+      fail($sformatf(
+           "register %s %04h data %08h requested (%0d, %0d): expected ok %0d err %02h rdata %08h, seen ok %0d err %02h rdata %08h",
+           op.write ? "write" : "read",
+           op.addr,
+           op.data,
+           op.req_xing,
+           op.req_phase,
+           exp_ok,
+           op.model_err,
+           op.model_rdata,
+           op.rsp_ok,
+           op.rsp_err,
+           op.rsp_rdata
+           ));
+    end
+    if (op.expect_code >= 0 && op.model_err != op.expect_code) begin
+      fail($sformatf(
+           "model gives code %02h for %s %04h, the specification %02h",
+           op.model_err,
+           op.write ? "write" : "read",
+           op.addr,
+           op.expect_code
+           ));
+    end
+    if (op.expect_code >= 0 && (op.rsp_ok ? 0 : op.rsp_err) != op.expect_code) begin
+      fail($sformatf(
+           "DUT gives code %02h (ok %0d) for %s %04h, the specification %02h",
+           op.rsp_err,
+           op.rsp_ok,
+           op.write ? "write" : "read",
+           op.addr,
+           op.expect_code
+           ));
+    end
+  endfunction
+
+  function automatic void reg_fsm();
+    reg_op op;
+    bit    ready;
+    bit    rsp;
+    rsp = dut.u_i2c.reg_bus.rsp_valid;
+    bd_req_valid = 1'b0;
+    if (reg_cur != null) begin
+      reg_wait++;
+      if (rsp === 1'b1) begin
+        reg_complete(reg_cur);
+        reg_cur = null;
+      end else if (reg_wait > RSP_TIMEOUT) begin
+        fail($sformatf(
+             "no response to register %s %04h within %0d cycles",
+             reg_cur.write ? "write" : "read",
+             reg_cur.addr,
+             RSP_TIMEOUT
+             ));
+        reg_cur.done = 1;
+        reg_cur.dropped = 1;
+        reg_cur = null;
+      end
+      return;
+    end
+    if (rsp !== 1'b0) fail("rsp_valid without a request");
+    if (!locked || reg_q.size() == 0) return;
+    op = reg_q[0];
+    ready = op.at_xing < 0 || xing > op.at_xing || (xing == op.at_xing && phase >= op.at_phase);
+    // One write buffer, committed at the end of phase 9: a write on phase 9 of crossing j is
+    // committed at the end of crossing j + 1 and holds the buffer until then.
+    if (op.write && !op.busy_ok && xing < next_write_xing) ready = 0;
+    if (!ready) return;
+    void'(reg_q.pop_front());
+    op.req_xing  = xing;
+    op.req_phase = phase;
+    bd_req_valid = 1'b1;
+    bd_req_write = op.write;
+    bd_req_addr  = 16'(op.addr);
+    bd_req_wdata = op.data;
+    if (op.write) begin
+      op.model_err = trl_model_reg_write(xing, phase, op.addr, op.data);
+      next_write_xing = (phase == CYCLES_PER_XING - 1) ? xing + 2 : xing + 1;
+    end else begin
+      op.model_err = trl_model_reg_read(xing, phase, op.addr, op.model_rdata);
+    end
+    reg_cur  = op;
+    reg_wait = 0;
+  endfunction
+
+  function automatic void drive_cycle();
+    if (!rst_n) begin
+      drive_junk(1'b1);
+      bd_req_valid = 1'b0;
+      return;
+    end
+    if (!locked && lock_req) begin
+      locked   = 1;
+      lock_req = 0;
+      xing     = 0;
+      phase    = 0;
+    end
+    if (!locked) begin
+      drive_junk(1'b0);
+      reg_fsm();
+      return;
+    end
+    if (phase == 0) plan_xing();
+    drive_inputs();
+    apply_state();
+    reg_fsm();
+  endfunction
+
+  // The cycle engine: outputs of a cycle are sampled and its inputs driven at the falling edge.
+  // Tests wait for cycle_done and only set up plans and queues, so the engine has one copy.
+  event cycle_done;
+
+  /* verilator lint_off BLKSEQ */  // a testbench process, not logic
+  always @(negedge clk) begin
+    if (rst_n) monitor_cycle();
+    drive_cycle();
+    cycle++;
+    if (locked) begin
+      phase++;
+      if (phase == CYCLES_PER_XING) begin
+        phase = 0;
+        xing++;
+      end
+    end
+    if (cycle > max_cycles) begin
+      $display("RESULT FAIL test=%s seed=%0d errors=%0d: watchdog at cycle %0d", test_name, seed,
+               errors + 1, cycle);
+      $finish;
+    end
+    ->cycle_done;
+  end
+  /* verilator lint_on BLKSEQ */
+
+  task automatic tick();
+    @(cycle_done);
+  endtask
+
+  `include "tb_tasks.svh"
+  `include "tb_tests.svh"
+
+  initial begin
+    if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
+    xing  = 0;
+    phase = 0;
+    cycle = 0;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("MAX_MISMATCHES=%d", max_mismatches));
+    trace_reg = $test$plusargs("TRACE_REG");
+    void'($value$plusargs("SHOW_FRAMES=%d", show_frames));
+    void'($value$plusargs("INJECT_AT=%d", inject_at));
+    void'($value$plusargs("XINGS=%d", run_len));
+    rng = seed_state(seed, 32'h7A11);
+    $display("TEST %s seed %0d build N=%0d L=%0d C=%0d G=%0d K=%0d", test_name, seed, NUM_MODULES,
+             NUM_LANES, LINK_BITS, GUARANTEE_BITS, KEEP_MIN);
+    run_test(test_name);
+  end
+endmodule
