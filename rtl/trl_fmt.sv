@@ -16,16 +16,6 @@ module trl_fmt
 
   typedef logic [NUM_LATENTS-1:0][LATENT_BITS-1:0] latents_t;
 
-  // Balanced popcount of the 12 latent flags: full adders on triples, then a two-level sum.
-  function automatic logic [COUNT_BITS-1:0] popcount12(input logic [NUM_LATENTS-1:0] bits);
-    logic [1:0] triple[4];
-    for (int i = 0; i < 4; i++) begin
-      triple[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
-    end
-    return (COUNT_BITS'(triple[0]) + COUNT_BITS'(triple[1])) +
-        (COUNT_BITS'(triple[2]) + COUNT_BITS'(triple[3]));
-  endfunction
-
   // ---------------------------------------------------------------- stage 1: presence, ranks
   logic                                                         s1_valid_q;
   latents_t   [NUM_MODULES-1:0]                                 s1_latent_q;

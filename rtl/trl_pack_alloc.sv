@@ -53,16 +53,6 @@ module trl_pack_alloc
     $error("trl_pack_alloc: build outside the allocation's range");
   end
 
-  // Balanced popcount of up to 12 flags (wider inputs are not used).
-  function automatic logic [ORDER_BITS-1:0] popcount12(input logic [NUM_LATENTS-1:0] bits);
-    logic [1:0] triple[4];
-    for (int i = 0; i < 4; i++) begin
-      triple[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
-    end
-    return (ORDER_BITS'(triple[0]) + ORDER_BITS'(triple[1])) +
-        (ORDER_BITS'(triple[2]) + ORDER_BITS'(triple[3]));
-  endfunction
-
   // ---------------------------------------------------------------- phase 1: overload, group sums
   logic [NUM_MODULES-1:0]                                ovl_d;
   logic [NUM_MODULES-1:0][COUNT_BITS-1:0]                want_d;

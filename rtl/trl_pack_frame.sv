@@ -28,16 +28,6 @@ module trl_pack_frame
   localparam int unsigned KEPT_POS_BITS = $clog2(NUM_LATENTS);  // latent slot in the packet
   localparam int unsigned LATENT_TOP = MAX_PKT_BITS - BASE_PKT_BITS;  // bits [LATENT_TOP-1:0]
 
-  // Balanced popcount of up to 12 flags.
-  function automatic logic [KEPT_POS_BITS:0] popcount12(input logic [NUM_LATENTS-1:0] bits);
-    logic [1:0] triple[4];
-    for (int i = 0; i < 4; i++) begin
-      triple[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
-    end
-    return ((KEPT_POS_BITS + 1)'(triple[0]) + (KEPT_POS_BITS + 1)'(triple[1])) +
-        ((KEPT_POS_BITS + 1)'(triple[2]) + (KEPT_POS_BITS + 1)'(triple[3]));
-  endfunction
-
   // ---------------------------------------------------------------- phase 6: truncation, lengths
   logic [NUM_MODULES-1:0][NUM_LATENTS-1:0] kept_d;
   logic [NUM_MODULES-1:0]                  trunc_d;
@@ -113,7 +103,8 @@ module trl_pack_frame
     end
     for (int m = 0; m < NUM_MODULES; m++) begin
       for (int n = 0; n < NUM_LATENTS; n++) begin
-        slot_d[m][n] = popcount12(kept_q[m] & ((NUM_LATENTS'(1) << n) - 1'b1));
+        slot_d[m][n] = (KEPT_POS_BITS + 1)
+            '(popcount12(kept_q[m] & ((NUM_LATENTS'(1) << n) - 1'b1)));
       end
     end
   end

@@ -83,6 +83,15 @@ package trl_pkg;
   localparam int unsigned CODEWORD_BITS = DATA_BITS + CHECK_BITS;  // {check, data}
   localparam int unsigned ROW_BITS = $clog2(CTX_ROWS);
   localparam int unsigned STREAM_LAT = 2;  // row (phase - STREAM_LAT) mod 10 is presented
+  // SECDED column of data bit i: the i-th 7-bit value of weight 3, ascending.
+  // verilog_format: off  (eight to a line, as the specification lists them)
+  localparam logic [CHECK_BITS-1:0] SECDED_COLUMN[DATA_BITS] = '{
+      7'd7,  7'd11, 7'd13, 7'd14, 7'd19, 7'd21, 7'd22, 7'd25,
+      7'd26, 7'd28, 7'd35, 7'd37, 7'd38, 7'd41, 7'd42, 7'd44,
+      7'd49, 7'd50, 7'd52, 7'd56, 7'd67, 7'd69, 7'd70, 7'd73,
+      7'd74, 7'd76, 7'd81, 7'd82, 7'd84, 7'd88, 7'd97, 7'd98
+  };
+  // verilog_format: on
 
   // ---------------------------------------------------------------- fast commands
   localparam logic [7:0] FC_IDLE = 8'hA5;
@@ -94,12 +103,12 @@ package trl_pkg;
   // ---------------------------------------------------------------- metadata
   // Per aligned crossing, shared by every module's frame.
   typedef struct packed {
-    logic                 valid;             // aligned crossing >= 0 after lock
-    logic [BC_BITS-1:0]   bc;
-    logic                 test;              // frames replaced by TEST_PATTERN
-    logic                 resync;            // packer start and levels reset on this crossing
-    logic                 train;             // lane frame carries the training word
-    logic                 report_corrected;  // CTRL.REPORT_CORRECTED in force
+    logic               valid;             // aligned crossing >= 0 after lock
+    logic [BC_BITS-1:0] bc;
+    logic               test;              // frames replaced by TEST_PATTERN
+    logic               resync;            // packer start and levels reset on this crossing
+    logic               train;             // lane frame carries the training word
+    logic               report_corrected;  // CTRL.REPORT_CORRECTED in force
   } xing_meta_t;
 
   // Per module and aligned crossing.
@@ -113,12 +122,12 @@ package trl_pkg;
   // Per module packet descriptor, trl_fmt to trl_pack.
   typedef struct packed {
     logic [NUM_LATENTS-1:0][LATENT_BITS-1:0] latent;
-    logic [NUM_LATENTS-1:0]                  present;   // latent > threshold
+    logic [NUM_LATENTS-1:0] present;  // latent > threshold
     logic [NUM_LATENTS-1:0][RANK_BITS-1:0]   rank;      // among present: value descending, lower index first
-    logic [COUNT_BITS-1:0]                   count;     // n = popcount(present)
-    logic [LEN_BITS-1:0]                     len;       // 16 when header only, else 28 + 6n
-    logic                                    header_only;  // quarantined or poisoned: Q set
-    logic                                    c_flag;    // report_corrected && corrected
+    logic [COUNT_BITS-1:0] count;  // n = popcount(present)
+    logic [LEN_BITS-1:0] len;  // 16 when header only, else 28 + 6n
+    logic header_only;  // quarantined or poisoned: Q set
+    logic c_flag;  // report_corrected && corrected
   } pkt_desc_t;
 
   // ---------------------------------------------------------------- register map (byte addresses)
@@ -157,26 +166,26 @@ package trl_pkg;
 
   // ---------------------------------------------------------------- error codes (ERR_CODE[7:0])
   typedef enum logic [7:0] {
-    ERR_NONE          = 8'h00,
-    ERR_RESERVED_ADDR = 8'h01,  // write to a reserved address
-    ERR_READ_ONLY     = 8'h02,  // write to a read-only register
-    ERR_ALIGN_ACTIVE  = 8'h03,  // ALIGN_DELAY write to a module that is not quarantined
-    ERR_WRITE_BUSY    = 8'h04,  // second write in one crossing
-    ERR_PARTIAL_STOP  = 8'h05,  // partial word at STOP
+    ERR_NONE           = 8'h00,
+    ERR_RESERVED_ADDR  = 8'h01,  // write to a reserved address
+    ERR_READ_ONLY      = 8'h02,  // write to a read-only register
+    ERR_ALIGN_ACTIVE   = 8'h03,  // ALIGN_DELAY write to a module that is not quarantined
+    ERR_WRITE_BUSY     = 8'h04,  // second write in one crossing
+    ERR_PARTIAL_STOP   = 8'h05,  // partial word at STOP
     ERR_PARTIAL_RSTART = 8'h06,  // partial word at repeated START
-    ERR_BANK_ACTIVE   = 8'h07,  // write to an active context bank
-    ERR_STAGE_CLOSED  = 8'h08,  // staging write outside LOADING
-    ERR_CMD_REFUSED   = 8'h09,  // CTX_CMD not allowed in the present state
-    ERR_READ_RESERVED = 8'h0A,  // read of a reserved address (returns 0)
-    ERR_CHECK_UNCORR  = 8'h10,  // commit check: uncorrectable staging word
-    ERR_CHECK_CRC     = 8'h11,  // commit check: CRC-32 differs from STAGE_CRC
-    ERR_CHECK_RANGE   = 8'h12,  // commit check: weight, bias, shift, reserved bit or unused slot
-    ERR_ABORT_CMD     = 8'h13,  // commit aborted by ABORT
-    ERR_ABORT_QUAR    = 8'h14,  // commit aborted by QUARANTINE of its target
-    ERR_ABORT_UNCORR  = 8'h15,  // armed commit aborted: uncorrectable staging word
+    ERR_BANK_ACTIVE    = 8'h07,  // write to an active context bank
+    ERR_STAGE_CLOSED   = 8'h08,  // staging write outside LOADING
+    ERR_CMD_REFUSED    = 8'h09,  // CTX_CMD not allowed in the present state
+    ERR_READ_RESERVED  = 8'h0A,  // read of a reserved address (returns 0)
+    ERR_CHECK_UNCORR   = 8'h10,  // commit check: uncorrectable staging word
+    ERR_CHECK_CRC      = 8'h11,  // commit check: CRC-32 differs from STAGE_CRC
+    ERR_CHECK_RANGE    = 8'h12,  // commit check: weight, bias, shift, reserved bit or unused slot
+    ERR_ABORT_CMD      = 8'h13,  // commit aborted by ABORT
+    ERR_ABORT_QUAR     = 8'h14,  // commit aborted by QUARANTINE of its target
+    ERR_ABORT_UNCORR   = 8'h15,  // armed commit aborted: uncorrectable staging word
     ERR_POISON_SWAPPED = 8'h16,  // uncorrectable staging word after SWAP: target quarantined
-    ERR_WATCHDOG      = 8'h20,  // an FSM watchdog tripped (WDOG_LAST has the FSM id)
-    ERR_I2C_TIMEOUT   = 8'h21   // I2C transaction held beyond its bound
+    ERR_WATCHDOG       = 8'h20,  // an FSM watchdog tripped (WDOG_LAST has the FSM id)
+    ERR_I2C_TIMEOUT    = 8'h21   // I2C transaction held beyond its bound
   } err_code_e;
 
   // ERR_STATUS sticky bits (write 1 to clear); alarm_o is their OR.
@@ -191,6 +200,16 @@ package trl_pkg;
   localparam int unsigned ERR_STATUS_BITS = 8;
 
   // ---------------------------------------------------------------- helpers
+  // Balanced popcount of 12 flags: full adders on triples, then a two-level sum.
+  function automatic logic [COUNT_BITS-1:0] popcount12(input logic [NUM_LATENTS-1:0] bits);
+    logic [1:0] triple[4];
+    for (int i = 0; i < 4; i++) begin
+      triple[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
+    end
+    return (COUNT_BITS'(triple[0]) + COUNT_BITS'(triple[1])) +
+        (COUNT_BITS'(triple[2]) + COUNT_BITS'(triple[3]));
+  endfunction
+
   // Float code to value: e = c[8:5], m = c[4:0]; m if e = 0, else (32 + m) << (e - 1).
   function automatic logic [VALUE_BITS-1:0] decode_code(input logic [CODE_BITS-1:0] code);
     logic [3:0] expo;

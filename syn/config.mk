@@ -21,3 +21,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+# Context banks are flop arrays by design (ten rows fit no macro, every row is read each crossing):
+# let the register-array wrapper's 7,020-bit arrays through as flops.
+export SYNTH_MEMORY_MAX_BITS = 16384
