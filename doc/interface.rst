@@ -431,5 +431,7 @@ names (a backdoor; each test that uses it says so):
   i = 0..2, N bits each, bit m for module m; write all three copies;
 * a bank load is seen by the frames in flight: tests quarantine the module, wait 6 crossings,
   load, and release it no earlier than the next crossing;
+* commit target (until the commit FSM exists): ``trl_top.u_ctx.u_commit_target.copy_q[i]``,
+  i = 0..2, {valid, module}; write all three copies;
 * reset clear done: ``trl_top.u_ctx.clear_done``, high from 12 cycles after the internal reset
   ends (10 row writes and the 2-cycle stream); load banks after it.
