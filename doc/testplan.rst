@@ -29,6 +29,11 @@ context backdoor    39-bit codewords (model SECDED encoder) into every word of a
                     gets the same data words
 module state        all three copies of ``u_quarantine`` and ``u_sel_staging`` written on phase 5
                     of crossing j; the model is told crossing j (state sampled at (t+1, 1))
+commit target       all three copies of ``u_commit_target`` ({valid, module}) written while the
+                    old and the new target have been quarantined for 6 crossings; the model is
+                    told the crossing of the write
+upsets              one bit of one copy of ``u_quarantine``, ``u_sel_staging`` or
+                    ``u_commit_target`` flipped; the model is not told
 lane monitor        words of crossing c rebuilt in frame order (word p L + l on lane l,
                     phase p); ``lane_sof_o`` exactly on phase 0 from crossing 6 on, outputs 0
                     and no sof before
@@ -68,6 +73,11 @@ context SIGNED      weights U{-31..31}; SHIFT_L1 = ceil(log2(sqrt(9) * 31)) = 7,
                     U{-4..4} output LSB (times 2^shift)
 context POSITIVE    weights U{0..31}; SHIFT_L1 = ceil(log2(9 * 15.5)) = 8, SHIFT_L2 =
                     ceil(log2(64 * 15.5)) + 2 = 12; biases 0 (zero input gives no latent)
+context WIDE        as SIGNED, but SHIFT_L2 = 8 (no +2 margin) and latent biases U{16..48}
+                    output LSB (times 2^8, within the bias range): latents centred on 32 and
+                    spread over 0..63, clipping at 0 and 63 included (random_wide). A first
+                    rule (SHIFT_L2 9, biases U{0..31}) reached 8 % of latents >= 32 on one
+                    run and was replaced once, before the seeds were fixed
 threshold           0, or U{0..3} in random tests
 ==================  ========================================================================
 
@@ -104,6 +114,28 @@ worstcase      both   weights 31, activations 255, biases 16383 / -16384, shifts
                       (12, 13) and signs mixed: latents by hand against the model, frames
 secded         both   single data, check and double-bit flips in own and staging banks while
                       quarantined, then released with REPORT_CORRECTED off and on
+staging        both   staging bank loaded with its own context; select set on about half the
+                      modules and toggled under traffic; the commit target moved over every
+                      module twice and to none once (drained as for a bank load), the staging
+                      bank reloaded every third change (SIGNED, POSITIVE or WIDE, own context
+                      stream): the target with its select set reads the staging bank, every
+                      other frame its own bank (frames against the model); the four
+                      select/target combinations counted
+upset          both   under traffic and state changes, one single-copy upset in about every
+                      other crossing (never on the cycle of a state write): frames unchanged;
+                      VOTER_MISMATCH_CNT >= upsets (one mismatch cycle each: the voter rewrites
+                      the copy on the next edge), ERR_STATUS.VOTER set, the other bits against
+                      the model; both cleared before the end-of-test sweep
+random_wide    both   random with the WIDE context in every bank; figure: share of latents >= 32
+                      and the histogram in quarters of 0..63 (every latent of the packets sent,
+                      from the model); fails if none reaches 48..63
+saturate_cnt   both   nine off-phase strobes a crossing (phases 1..9): FC_PHASE_ERR_CNT read
+                      half way (about 32,850), at saturation 65,535 and after more strobes
+                      (stays 65,535), RC clear. With ``+SAT_ALL`` (small build): 65,540
+                      crossings with a missing beat in every arrival, an invalid code and one
+                      single-copy upset in every crossing: FRAME_ERR_CNT, FC_CODE_ERR_CNT and
+                      VOTER_MISMATCH_CNT read 65,535, and again after 20 more such crossings;
+                      TRAIN_DROP_CNT is not saturated
 fairness       large  target: 4,096 crossings each of module 0 full with the rest at 40 %
                       occupancy, all saturated, all saturated with module 5 quarantined,
                       modules 0 and 1 full with the rest at 40 %: no packet within its
@@ -123,4 +155,4 @@ crossing after the access.
 Run options: ``+XINGS=n`` (length of random and config), ``+TRACE_REG`` (every register access
 with model and DUT answers), ``+SHOW_FRAMES=n`` (first n frames decoded), ``+INJECT_AT=t``
 (corrupts the frame of aligned crossing t: the scoreboard must report it),
-``+MAX_MISMATCHES=n``.
+``+MAX_MISMATCHES=n``, ``+SAT_ALL`` (saturate_cnt: also the 65,540-crossing part).

@@ -24,7 +24,7 @@ run_one() {
 export -f run_one
 
 results=$(grep -v -e '^#' -e '^\s*$' "$list" |
-  xargs -P "$jobs" -L 1 bash -c 'size=$0 test=$1 seed=$2; shift 3; run_one "$size" "$test" "$seed" '"$runs $build"' "$@"')
+  xargs -P "$jobs" -L 1 bash -c 'size=$0 test=$1 seed=$2; shift 2; run_one "$size" "$test" "$seed" '"$runs $build"' "$@"')
 
 passed=0
 failed=0

@@ -2,8 +2,9 @@
 // The rules are fixed and written down in the test plan; nothing here depends on results.
 
 typedef enum int {
-  CTX_SIGNED,   // weights uniform in [-31, 31], small random biases, shifts 7 / 10
-  CTX_POSITIVE  // weights uniform in [0, 31], zero biases, shifts 8 / 12
+  CTX_SIGNED,    // weights uniform in [-31, 31], small random biases, shifts 7 / 10
+  CTX_POSITIVE,  // weights uniform in [0, 31], zero biases, shifts 8 / 12
+  CTX_WIDE       // as SIGNED with SHIFT_L2 8 and latent biases U[16, 48] output LSB
 } ctx_profile_e;
 
 // 64-bit LCG with the MMIX constants; the upper half is the output.
@@ -126,7 +127,7 @@ function automatic void gen_context(input longint unsigned seed_in, input ctx_pr
   /* verilator lint_on UNUSEDSIGNAL */
   int wlo;
   state = seed_in;
-  wlo   = (profile == CTX_SIGNED) ? -31 : 0;
+  wlo   = (profile == CTX_POSITIVE) ? 0 : -31;
   for (int r = 0; r < L1_TAPS; r++)
   for (int f = 0; f < L1_FILTERS; f++) ctx_w1[r][f] = lcg_range(state, wlo, 31);
   for (int n = 0; n < NUM_LATENTS; n++)
@@ -136,6 +137,12 @@ function automatic void gen_context(input longint unsigned seed_in, input ctx_pr
     ctx_sh2 = 10;
     for (int b = 0; b < 4; b++) ctx_bias[b] = lcg_range(state, -(4 << ctx_sh1), 4 << ctx_sh1);
     for (int b = 4; b < 16; b++) ctx_bias[b] = lcg_range(state, -(4 << ctx_sh2), 4 << ctx_sh2);
+  end else if (profile == CTX_WIDE) begin
+    // no 0..63 margin and latents centred on 32: spread over the whole range, both ends clipped
+    ctx_sh1 = 7;
+    ctx_sh2 = 8;
+    for (int b = 0; b < 4; b++) ctx_bias[b] = lcg_range(state, -(4 << ctx_sh1), 4 << ctx_sh1);
+    for (int b = 4; b < 16; b++) ctx_bias[b] = lcg_range(state, 16 << ctx_sh2, 48 << ctx_sh2);
   end else begin
     ctx_sh1 = 8;
     ctx_sh2 = 12;

@@ -28,11 +28,13 @@ task automatic bring_up();
   next_write_xing = 0;
   fc_sched.delete();
   fc_off_sched.delete();
+  fc_off_all = 0;
   sched_quar.delete();
   sched_sel.delete();
   impulse_at.delete();
   st_quar = '1;
-  st_sel  = '0;
+  st_sel = '0;
+  commit_target = -1;
   for (int m = 0; m < NUM_MODULES; m++) begin
     align_delay[m] = 0;
     miss_count[m]  = 0;
@@ -99,6 +101,35 @@ task automatic load_contexts(input int profile, input int max_threshold);
   end
 endtask
 
+// Commit-target backdoor: all three copies of {valid, module}, -1 names none; the model gets it
+// for aligned crossing xing on. Callers drain the frames of the old and the new target first.
+task automatic set_commit_target(input int m);
+  logic [MODULE_IDX_BITS:0] v;
+  v = (m < 0) ? '0 : {1'b1, MODULE_IDX_BITS'(m)};
+  for (int i = 0; i < 3; i++) dut.u_ctx.u_commit_target.copy_q[i] <= v;
+  trl_model_commit_target(xing, m);
+  commit_target = m;
+  tick();
+endtask
+
+// Single-event upset: one bit of one copy of a triplicated register (Test access names), flipped
+// on the cycle being driven; the voter corrects it on the next edge. The model is not told.
+function automatic void upset_copy(input int inst, input int copy, input int bit_idx);
+  logic [NUM_MODULES-1:0] mod_mask;
+  logic [MODULE_IDX_BITS:0] target_mask;
+  logic [1:0] c;
+  c = 2'(copy % 3);
+  mod_mask = NUM_MODULES'(1) << bit_idx;
+  target_mask = (MODULE_IDX_BITS + 1)'(1) << bit_idx;
+  if (inst == 0) begin
+    dut.u_ctx.u_quarantine.copy_q[c] <= dut.u_ctx.u_quarantine.copy_q[c] ^ mod_mask;
+  end else if (inst == 1) begin
+    dut.u_ctx.u_sel_staging.copy_q[c] <= dut.u_ctx.u_sel_staging.copy_q[c] ^ mod_mask;
+  end else begin
+    dut.u_ctx.u_commit_target.copy_q[c] <= dut.u_ctx.u_commit_target.copy_q[c] ^ target_mask;
+  end
+endfunction
+
 // Module state from crossing xing + 1 (phase STATE_PHASE); returns once it is in force.
 task automatic set_state(input logic [NUM_MODULES-1:0] q, input logic [NUM_MODULES-1:0] s);
   int at;
@@ -137,6 +168,17 @@ task automatic reg_read(input int addr, output int unsigned data, input int expe
   op = reg_at(-1, 0, 0, addr, 0, expect_code);
   reg_wait_done(op);
   data = op.rsp_rdata;
+endtask
+
+// A read whose data the model cannot know (voter counts after upsets): ok and code still checked.
+task automatic reg_read_unchecked(input int addr, output int unsigned data,
+                                  output int unsigned model_data);
+  reg_op op;
+  op = reg_at(-1, 0, 0, addr, 0, 0);
+  op.no_check = 1;
+  reg_wait_done(op);
+  data = op.rsp_rdata;
+  model_data = op.model_rdata;
 endtask
 
 task automatic set_align(input int m, input int delay);

@@ -703,6 +703,249 @@ task automatic test_latency();
     fail("latency not constant 6");
 endtask
 
+// ---------------------------------------------------------------- staging bank and commit target
+// Only the target module with its select set reads the staging bank. A target change drains the
+// old and the new target (quarantined for LATENCY_XINGS crossings) as for a bank load.
+task automatic test_staging();
+  int unsigned img[CTX_IMAGE_WORDS];
+  longint unsigned state;
+  logic [NUM_MODULES-1:0] drain;
+  logic [NUM_MODULES-1:0] s;
+  int target;
+  int offset;
+  int segments;
+  int seg_len;
+  int m;
+  int n_changes;
+  int n_loads;
+  int n_target_sel;
+  int n_target_own;
+  int n_other_sel;
+  int n_other_own;
+  for (int i = 0; i < NUM_MODULES; i++) set_align(i, lcg_range(rng, 0, 15));
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.02, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.05;
+  set_state('0, random_mask(50));
+  segments = 2 * NUM_MODULES + 2;
+  seg_len = run_len / segments;
+  offset = lcg_range(rng, 0, NUM_MODULES - 1);
+  n_changes = 0;
+  n_loads = 0;
+  n_target_sel = 0;
+  n_target_own = 0;
+  n_other_sel = 0;
+  n_other_own = 0;
+  for (int sg = 0; sg < segments; sg++) begin
+    // every module is the target twice, with one stretch of no target in between
+    target = (sg == segments / 2) ? -1 : (sg + offset) % NUM_MODULES;
+    drain  = '0;
+    if (commit_target >= 0) drain[commit_target] = 1'b1;
+    if (target >= 0) drain[target] = 1'b1;
+    set_state(st_quar | drain, st_sel);
+    run_xings(LATENCY_XINGS);
+    if (sg % 3 == 1) begin  // a new staging context, read only by the drained target
+      state = seed_state(seed, 32'h2000 + sg);
+      gen_context(state, ctx_profile_e'(lcg_range(state, 0, 2)), lcg_range(state, 0, 3));
+      pack_context(img);
+      bank_load(STAGING_BANK, img);
+      n_loads++;
+    end
+    set_commit_target(target);
+    n_changes++;
+    s = st_sel;
+    if (target >= 0) s[target] = 1'b1;
+    set_state(st_quar & ~drain, s);
+    for (int i = 0; i < seg_len; i++) begin
+      // select toggles: the state of frame t is sampled at (t + 1, 1), no drain needed
+      if (sched_quar.size() == 0 && lcg_range(rng, 0, 19) == 0) begin
+        m = (target >= 0 && lcg_range(rng, 0, 1) == 0) ? target :
+            lcg_range(rng, 0, NUM_MODULES - 1);
+        sched_quar[xing+1] = st_quar;
+        sched_sel[xing+1] = st_sel ^ (NUM_MODULES'(1) << m);
+      end
+      run_xings(1);  // st_quar, st_sel are now the state of aligned crossing xing - 1
+      for (int k = 0; k < NUM_MODULES; k++) begin
+        if (st_quar[k]) continue;
+        if (k == commit_target && st_sel[k]) n_target_sel++;
+        else if (k == commit_target) n_target_own++;
+        else if (st_sel[k]) n_other_sel++;
+        else n_other_own++;
+      end
+    end
+  end
+  $display("FIGURE staging: %0d target changes (one to none), %0d staging loads", n_changes,
+           n_loads);
+  $display(
+      "FIGURE staging: active frames: target with select %0d (staging), target without %0d, other with select %0d, other without %0d",
+      n_target_sel, n_target_own, n_other_sel, n_other_own);
+  if (n_target_sel == 0 || n_target_own == 0 || n_other_sel == 0)
+    fail("staging: a select/target combination never occurred");
+endtask
+
+// ---------------------------------------------------------------- single-event upsets
+// One bit of one copy of u_quarantine, u_sel_staging or u_commit_target flipped at most once a
+// crossing, never on the cycle of a state write. Frames must not change (the model is not told);
+// each upset is one mismatch cycle, so VOTER_MISMATCH_CNT >= upsets (equal unless the count
+// logic adds cycles) and ERR_STATUS.VOTER is set.
+task automatic test_upset();
+  logic [NUM_MODULES-1:0] q;
+  logic [NUM_MODULES-1:0] s;
+  int unsigned v;
+  int unsigned model_v;
+  int n_upsets;
+  int n_by_inst[3];
+  int inst;
+  int width;
+  int p;
+  int m;
+  string names[3] = '{"u_quarantine", "u_sel_staging", "u_commit_target"};
+  set_commit_target(lcg_range(rng, 0, NUM_MODULES - 1));  // every module quarantined since reset
+  for (int i = 0; i < NUM_MODULES; i++) set_align(i, lcg_range(rng, 0, 15));
+  for (int i = 0; i < 8; i++) random_config_write(-1);
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.02, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.05;
+  set_state(random_mask(20), random_mask(50) | (NUM_MODULES'(1) << commit_target));
+  n_upsets = 0;
+  for (int i = 0; i < 3; i++) n_by_inst[i] = 0;
+  for (int i = 0; i < run_len; i++) begin
+    if (sched_quar.size() == 0 && lcg_range(rng, 0, 39) == 0) begin
+      q = st_quar;
+      s = st_sel;
+      m = lcg_range(rng, 0, NUM_MODULES - 1);
+      if (lcg_range(rng, 0, 1) == 0) q ^= NUM_MODULES'(1) << m;
+      else s ^= NUM_MODULES'(1) << m;
+      sched_quar[xing+1] = q;
+      sched_sel[xing+1]  = s;
+    end
+    if (reg_q.size() == 0 && lcg_range(rng, 0, 19) == 0) random_config_write(xing + 1);
+    if (lcg_range(rng, 0, 1) == 0) begin
+      // phase STATE_PHASE + 1 is seen in the time step of the state write: skipped
+      do p = lcg_range(rng, 1, 9); while (p == STATE_PHASE + 1);
+      run_to(xing, p);
+      inst  = lcg_range(rng, 0, 2);
+      width = (inst == 2) ? MODULE_IDX_BITS + 1 : NUM_MODULES;
+      upset_copy(inst, lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1));
+      n_upsets++;
+      n_by_inst[inst]++;
+    end
+    run_xings(1);
+  end
+  while (reg_q.size() != 0 || reg_cur != null) tick();
+  run_xings(2);
+  reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
+  $display(
+      "FIGURE upset: %0d single-copy upsets (%s %0d, %s %0d, %s %0d), VOTER_MISMATCH_CNT %0d (expected >= %0d)",
+      n_upsets, names[0], n_by_inst[0], names[1], n_by_inst[1], names[2], n_by_inst[2], v,
+      n_upsets);
+  if (v < n_upsets) fail($sformatf("VOTER_MISMATCH_CNT %0d below %0d upsets", v, n_upsets));
+  reg_read_unchecked(REG_ERR_STATUS, v, model_v);
+  if (!v[ERRS_VOTER]) fail($sformatf("ERR_STATUS %02h without VOTER after upsets", v));
+  if ((v & ~(32'h1 << ERRS_VOTER)) != model_v)
+    fail($sformatf("ERR_STATUS %02h, the model %02h besides VOTER", v, model_v));
+  // clear what the model does not know, so the end-of-test sweep compares the rest
+  reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
+  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
+  run_xings(2);
+  reg_read(REG_VOTER_MISMATCH_CNT, v, 0);
+  reg_read(REG_ERR_STATUS, v, 0);
+endtask
+
+// ---------------------------------------------------------------- random, latents over 0..63
+task automatic test_random_wide();
+  real share;
+  for (int k = 0; k < 4; k++) wide_hist[k] = 0;
+  wide_total = 0;
+  meas = MEAS_WIDE;
+  test_random();
+  meas  = MEAS_NONE;
+  share = (wide_total == 0) ? 0.0 : 100.0 * real'(wide_hist[2] + wide_hist[3]) / real'(wide_total);
+  $display(
+      "FIGURE random_wide: %0d latents of packets sent, >= 32: %f%% (0..15 %0d, 16..31 %0d, 32..47 %0d, 48..63 %0d)",
+      wide_total, share, wide_hist[0], wide_hist[1], wide_hist[2], wide_hist[3]);
+  if (wide_hist[3] == 0) fail("random_wide: no latent in 48..63");
+endtask
+
+// ---------------------------------------------------------------- counter saturation
+// With +SAT_ALL: 65,540 crossings with a missing beat in every arrival, an invalid code in every
+// crossing and one single-copy upset in every crossing saturate FRAME_ERR_CNT, FC_CODE_ERR_CNT
+// and VOTER_MISMATCH_CNT; read at saturation and after 20 more crossings of events.
+task automatic saturate_all();
+  int unsigned v;
+  int unsigned model_v;
+  int unsigned frame_min;
+  int unsigned code_cnt;
+  int steps[2] = '{65540, 20};
+  int p;
+  int inst;
+  int width;
+  int n_upsets;
+  n_upsets = 0;
+  for (int k = 0; k < 2; k++) begin
+    set_traffic(TR_MIX, 0.4, 1.0);
+    set_fc_rates(0.0, 0.0, 1.0, 0.0);
+    for (int i = 0; i < steps[k]; i++) begin
+      do p = lcg_range(rng, 1, 9); while (p == STATE_PHASE + 1);
+      run_to(xing, p);
+      inst  = lcg_range(rng, 0, 2);
+      width = (inst == 2) ? MODULE_IDX_BITS + 1 : NUM_MODULES;
+      upset_copy(inst, lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1));
+      n_upsets++;
+      run_xings(1);
+    end
+    set_traffic(TR_MIX, 0.4, 0.0);
+    set_fc_rates(0.0, 0.0, 0.0, 0.0);
+    run_xings(2);
+    frame_min = 65536;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      reg_read(REG_FRAME_ERR_CNT + 4 * m, v, 0);
+      if (v != 65535) fail($sformatf("FRAME_ERR_CNT[%0d] %0d, %0d arrivals", m, v, miss_count[m]));
+      if (v < frame_min) frame_min = v;
+    end
+    reg_read(REG_FC_CODE_ERR_CNT, code_cnt, 0);
+    if (code_cnt != 65535)
+      fail($sformatf("FC_CODE_ERR_CNT %0d, %0d invalid codes", code_cnt, n_fc_invalid));
+    reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
+    if (v != 65535) fail($sformatf("VOTER_MISMATCH_CNT %0d, %0d upsets", v, n_upsets));
+    if (model_v != 0) fail("the model counts voter mismatches: the clear below is wrong");
+    $display(
+        "FIGURE saturate_cnt: %0d missing-beat arrivals per module, %0d invalid codes, %0d upsets: FRAME_ERR_CNT lowest %0d, FC_CODE_ERR_CNT %0d, VOTER_MISMATCH_CNT %0d",
+        miss_count[0], n_fc_invalid, n_upsets, frame_min, code_cnt, v);
+  end
+  // the model knows no upsets: clear what it cannot see before the end-of-test sweep
+  reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
+  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
+  run_xings(2);
+endtask
+
+// FC_PHASE_ERR_CNT counts every off-phase strobe: nine a crossing (phases 1..9) reach 65,535 in
+// 7,282 crossings. Read half way, at saturation and after more strobes, then cleared.
+task automatic test_saturate_cnt();
+  int unsigned v;
+  int steps[3] = '{3650, 3700, 20};
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_state('0, '0);
+  for (int k = 0; k < 3; k++) begin
+    fc_off_all = 1;
+    run_xings(steps[k]);
+    fc_off_all = 0;
+    run_xings(2);
+    reg_read(REG_FC_PHASE_ERR_CNT, v, 0);
+    $display("FIGURE saturate_cnt: FC_PHASE_ERR_CNT %0d after %0d off-phase strobes", v,
+             n_fc_offphase);
+    if (v != ((n_fc_offphase > 65535) ? 65535 : n_fc_offphase))
+      fail($sformatf("FC_PHASE_ERR_CNT %0d, %0d strobes driven", v, n_fc_offphase));
+  end
+  reg_write(REG_FC_PHASE_ERR_CNT, 0, 0);
+  run_xings(1);
+  reg_read(REG_FC_PHASE_ERR_CNT, v, 0);
+  if (v != 0) fail($sformatf("FC_PHASE_ERR_CNT %0d after a clear", v));
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (!v[ERRS_FC]) fail("ERR_STATUS.FC not set");
+  if ($test$plusargs("SAT_ALL")) saturate_all();
+endtask
+
 task automatic run_test(input string name);
   int profile;
   int max_threshold;
@@ -774,6 +1017,26 @@ task automatic run_test(input string name);
       max_threshold = 0;
       code = FC_IDLE;
     end
+    "staging": begin
+      profile = -1;
+      max_threshold = 3;
+      code = FC_IDLE;
+    end
+    "upset": begin
+      profile = -1;
+      max_threshold = 3;
+      code = FC_BCR;
+    end
+    "random_wide": begin
+      profile = CTX_WIDE;
+      max_threshold = 3;
+      code = (lcg_range(rng, 0, 1) == 0) ? FC_IDLE : FC_BCR;
+    end
+    "saturate_cnt": begin
+      profile = CTX_SIGNED;
+      max_threshold = 0;
+      code = FC_IDLE;
+    end
     default: begin
       $display("RESULT FAIL test=%s seed=%0d: unknown test", name, seed);
       $finish;
@@ -794,6 +1057,10 @@ task automatic run_test(input string name);
     "fairness": test_fairness();
     "accuracy": test_accuracy();
     "latency": test_latency();
+    "staging": test_staging();
+    "upset": test_upset();
+    "random_wide": test_random_wide();
+    "saturate_cnt": test_saturate_cnt();
     default: ;
   endcase
   finish_test();

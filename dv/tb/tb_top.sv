@@ -95,6 +95,7 @@ module tb_top;
   real fc_p_offphase = 0.0;
   real fc_p_link_reset = 0.15;  // share of LINK_RESET among random commands
   int fc_off_cur = -1;
+  bit fc_off_all = 0;  // strobe on every phase 1..9 (counter saturation)
   int n_fc_invalid = 0;
   int n_fc_offphase = 0;
 
@@ -104,6 +105,7 @@ module tb_top;
   logic [NUM_MODULES-1:0] sched_quar[int];
   logic [NUM_MODULES-1:0] sched_sel[int];
   int align_delay[NUM_MODULES];
+  int commit_target = -1;  // module named by the commit-target backdoor, -1 none
 
   // ---------------------------------------------------------------- register bus backdoor
   // Members are read through handles, which the unused-signal check does not follow.
@@ -116,6 +118,7 @@ module tb_top;
     int          at_xing      = -1;  // -1: as soon as the bus is free
     int          at_phase     = 0;
     bit          busy_ok      = 0;  // may be the second write of a crossing
+    bit          no_check     = 0;  // read data the model cannot know (upsets): test checks it
     int          expect_code  = -1;  // code the specification gives, -1 not checked
     bit          done         = 0;
     bit          dropped      = 0;
@@ -183,7 +186,8 @@ module tb_top;
     MEAS_NONE,
     MEAS_FAIR,
     MEAS_ACC,
-    MEAS_LAT
+    MEAS_LAT,
+    MEAS_WIDE
   } meas_e;
   meas_e  meas = MEAS_NONE;
 
@@ -206,6 +210,10 @@ module tb_top;
   int     lat_by_delay_min    [         16];
   int     lat_by_delay_max    [         16];
   int     lat_by_delay_n      [         16];
+
+  // latent range: every latent of the packets sent, from the model; quarters of 0..63
+  longint wide_total = 0;
+  longint wide_hist           [          4];
 
   // ================================================================ helpers
   function automatic void fail(input string msg);
@@ -395,6 +403,16 @@ module tb_top;
           end
         end
       end
+      MEAS_WIDE: begin
+        for (int m = 0; m < NUM_MODULES; m++) begin
+          if (dec_hdr[m] < 0 || dec_hdr[m][1]) continue;
+          trl_model_latents(t, m, lat, reals);
+          for (int n = 0; n < NUM_LATENTS; n++) begin
+            wide_total++;
+            wide_hist[lat[n]/16]++;
+          end
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -553,7 +571,7 @@ module tb_top;
       end
     end
     if (phase != 0) begin
-      fc_strobe = (phase == fc_off_cur);
+      fc_strobe = (phase == fc_off_cur) || fc_off_all;
       fc_code   = 8'(lcg_next(rng));
       if (fc_strobe) begin
         trl_model_fc_offphase(xing);
@@ -593,7 +611,7 @@ module tb_top;
           op.model_rdata, op.rsp_ok, op.rsp_err, op.rsp_rdata);
     end
     if (op.rsp_ok != exp_ok || (!exp_ok && op.rsp_err != op.model_err) ||
-        (!op.write && op.rsp_rdata != op.model_rdata)) begin
+        (!op.write && !op.no_check && op.rsp_rdata != op.model_rdata)) begin
       fail($sformatf(
            "register %s %04h data %08h requested (%0d, %0d): expected ok %0d err %02h rdata %08h, seen ok %0d err %02h rdata %08h",
            op.write ? "write" : "read",
