@@ -78,7 +78,10 @@ OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 | fairness: packet within its guarantee never truncated (module 0 full, others 40 %) | 0 truncated | `make test` (`large/fairness`) |
 | fairness: spread of bits above the guarantee, 4,096 crossings, at most 100 | 6 (all saturated), 12 (all saturated, one quarantined), 12 (modules 0 and 1 full, rest 40 %), 12 (module 0 full, rest 40 %) | `make test` (`large/fairness`) |
 | accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512) | `make test` (`large/accuracy`) |
-| every lane frame equals the model's | all frames of every run | `make test` (scoreboard, `unit_pack`) |
+| every lane frame equals the model's | all frames of every run (76 top-level runs, 9 packer unit runs) | `make test` (scoreboard, `unit_pack`) |
+| no path between contexts: staging is read only by the module the commit target names, and only with its select set | every frame equal to the model while the target moves over the modules | `make test` (`small/staging`, `large/staging`) |
+| an upset in one copy of triplicated state changes no output bit | frames unchanged over about 750 upsets per run; VOTER_MISMATCH_CNT equal to the upsets injected | `make test` (`small/upset`, `large/upset`) |
+| counters saturate | FC_PHASE_ERR_CNT, FRAME_ERR_CNT, FC_CODE_ERR_CNT, VOTER_MISMATCH_CNT held at 65,535 | `make test` (`saturate_cnt`) |
 
 The context rules of the accuracy test keep most latents below about 20 (doc/testplan.rst);
 the upper range is reached by `worstcase` and the saturation traffic.
@@ -101,6 +104,14 @@ Missed or unmeasured targets:
   on a double-bit upset: not measured (need scrub write-back and quarantine).
 
 Weaknesses found:
+- The upset test reaches only the triplicated registers named in the specification's test access
+  (module state, commit target); the register file, fast-command, packer and counter copies are
+  upset only in the units' own throwaway runs, not in `make test`.
+- In the fairness scenario "module 0 full, others at 40 %", the test's context rule overloads every
+  module in every crossing, so the guarantee clause is exercised there only trivially; the
+  bound checker (a packet within G never truncated) and `unit_pack` cover it on mixed loads.
+- The model does not predict VOTER_MISMATCH_CNT or ERR_STATUS.VOTER; the upset tests check them
+  against the number of upsets injected.
 - Until a writer other than the zero clear exists, synthesis folds the context banks away, so
   area and timing of trl_ctx are not meaningful yet.
 - `timing.locked` includes the locking strobe combinationally (so beat 0 of crossing 0 is
