@@ -7,7 +7,10 @@ LINT_WAIVERS := rtl/trl_lint.vlt
 
 .PHONY: all ci lint test elab synth clean model-test
 all: ci
-ci: lint test elab
+# CI: the independent parts side by side, then the top-level runs (whose last line is the count).
+ci:
+	$(MAKE) -j4 lint elab model-test unit_pack tb-build
+	$(MAKE) tb-test
 
 # ---------------------------------------------------------------- lint
 lint: $(addprefix lint-,$(BUILDS))

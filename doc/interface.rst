@@ -107,8 +107,8 @@ aligned crossing k is processed with the values in force during crossing k+1.)
 
 The module state (quarantined, staging select) of frame t is the state at phase 1 of crossing t+1.
 
-A read returns the value in force, so a read in the crossing of a write still returns the old
-value. Only one write may be pending: a write requested while an earlier accepted write has not
+A read returns the value in force the cycle after its request: a read requested on phases 0..8
+of the crossing of a write returns the old value, one requested on phase 9 the new one. Only one write may be pending: a write requested while an earlier accepted write has not
 yet committed is refused with WRITE_BUSY. Clears of ERR_STATUS, ERR_CODE and the counters are
 not configuration: they act at once, and the next read sees them. Writes requested before the
 lock commit at once.

@@ -7,7 +7,8 @@ module trl_fmt
     input logic              rst_ni,
           trl_timing_if.unit timing,
           trl_lat_if.dst     lat,
-          trl_desc_if.src    desc
+          trl_desc_if.src    desc,
+          trl_health_if.fmt  health
 );
   localparam int unsigned LAT_PHASE = CYCLES_PER_XING - 1;  // trl_lat_if.valid
   localparam int unsigned DESC_PHASE = 1;  // trl_desc_if.valid, one crossing later
@@ -64,7 +65,6 @@ module trl_fmt
       s1_latent_q  <= lat.latent;
       s1_present_q <= s1_present_d;
       s1_rank_q    <= s1_rank_d;
-      s1_xmeta_q   <= lat.xmeta;
       for (int m = 0; m < NUM_MODULES; m++) begin
         s1_count_q[m]       <= popcount12(s1_present_d[m]);
         s1_header_only_q[m] <= lat.fmeta[m].quarantined || lat.fmeta[m].poison;
@@ -102,8 +102,40 @@ module trl_fmt
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_desc_q  <= s2_desc_d;
-      s2_xmeta_q <= s1_xmeta_q;
+      s2_desc_q <= s2_desc_d;
+    end
+  end
+
+  // Crossing metadata triplicated: its valid and RESYNC flags steer the packer's state.
+  logic [1:0] xmeta_mismatch;
+
+  trl_tmr_reg #(
+      .WIDTH($bits(xing_meta_t))
+  ) u_s1_xmeta (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (lat.valid),
+      .d_i       (lat.xmeta),
+      .q_o       (s1_xmeta_q),
+      .mismatch_o(xmeta_mismatch[0])
+  );
+
+  trl_tmr_reg #(
+      .WIDTH($bits(xing_meta_t))
+  ) u_s2_xmeta (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (s1_valid_q),
+      .d_i       (s1_xmeta_q),
+      .q_o       (s2_xmeta_q),
+      .mismatch_o(xmeta_mismatch[1])
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      health.mismatch_fmt <= 1'b0;
+    end else begin
+      health.mismatch_fmt <= |xmeta_mismatch;
     end
   end
 

@@ -44,7 +44,7 @@ module trl_health
 
   assign own_mismatch = (|cnt_mm) || err_status_mm;
   assign any_mismatch = health.mismatch_fc || health.mismatch_in || health.mismatch_mac
-      || health.mismatch_ctx || health.mismatch_pack || health.mismatch_regs || own_mismatch;
+      || health.mismatch_fmt || health.mismatch_ctx || health.mismatch_pack || health.mismatch_regs || own_mismatch;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

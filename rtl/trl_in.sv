@@ -17,8 +17,8 @@ module trl_in
   // Cycles from a beat's ring read to its activation register load: RAM, decode, gain.
   localparam int unsigned ACT_LAT = 3;
   localparam int unsigned DEC_LAT = 1;  // ring read to the decode stage
-  localparam logic [PHASE_BITS-1:0] STAMP_PHASE = 4'd1;
-  localparam logic [PHASE_BITS-1:0] ACT_VALID_PHASE = 4'd1;  // of crossing t + 2
+  localparam logic [PHASE_BITS-1:0] STAMP_PHASE = PHASE_BITS'(1);
+  localparam logic [PHASE_BITS-1:0] ACT_VALID_PHASE = PHASE_BITS'(1);  // of crossing t + 2
 
   // ---------------------------------------------------------------- phase control
   logic                     beat_phase;  // phases 0..7 after lock: a beat on the port, a ring read

@@ -53,6 +53,7 @@ module trl_mac
 
   logic [CTX_ROWS-1:0] row_now;
   logic [VOTERS-1:0] mismatch;
+  logic [3:0] xmeta_mismatch;  // one per crossing-metadata stage, see below
 
   always_comb begin
     for (int r = 0; r < CTX_ROWS; r++) begin
@@ -207,25 +208,37 @@ module trl_mac
     if (!rst_ni) begin
       health.mismatch_mac <= 1'b0;
     end else begin
-      health.mismatch_mac <= |mismatch;
+      health.mismatch_mac <= (|mismatch) || (|xmeta_mismatch);
     end
   end
 
   assign ctx.l1_sel_staging = ctl_a_q.sel_staging;
   assign ctx.l2_sel_staging = l2_sel_q;
 
-  // ------------------------------------------------------------ crossing metadata (data, passed)
-  xing_meta_t xmeta_a_q, xmeta_b_q, xmeta_c_q, xmeta_lat_q;
+  // ------------------------------------------------------------ crossing metadata
+  // Triplicated: its valid and RESYNC flags steer the packer's start and level state, so an
+  // upset here would outlast the crossing.
+  localparam int unsigned XMETA_STAGES = $bits(xmeta_mismatch);  // a, b, c, lat
+  localparam int unsigned XMETA_BITS = $bits(xing_meta_t);
 
-  always_ff @(posedge clk_i) begin
-    if (timing.phase == PH_ACT) begin
-      xmeta_a_q <= act.xmeta;
-      xmeta_b_q <= xmeta_a_q;
-      xmeta_c_q <= xmeta_b_q;
-    end
-    if (timing.phase == PH_LAT) begin
-      xmeta_lat_q <= xmeta_c_q;
-    end
+  xing_meta_t [XMETA_STAGES-1:0] xmeta_q;
+  xing_meta_t [XMETA_STAGES-1:0] xmeta_d;
+  logic       [XMETA_STAGES-1:0] xmeta_en;
+
+  assign xmeta_d  = {xmeta_q[2], xmeta_q[1], xmeta_q[0], act.xmeta};
+  assign xmeta_en = {timing.phase == PH_LAT, {3{timing.phase == PH_ACT}}};
+
+  for (genvar i = 0; i < XMETA_STAGES; i++) begin : g_xmeta
+    trl_tmr_reg #(
+        .WIDTH(XMETA_BITS)
+    ) u_xmeta (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .en_i      (xmeta_en[i]),
+        .d_i       (xmeta_d[i]),
+        .q_o       (xmeta_q[i]),
+        .mismatch_o(xmeta_mismatch[i])
+    );
   end
 
   // ------------------------------------------------------------ lanes, per module
@@ -260,7 +273,7 @@ module trl_mac
   assign lat.valid = lat_ctl_q.valid;
   assign lat.latent = latent;
   assign lat.threshold = threshold;
-  assign lat.xmeta = xmeta_lat_q;
+  assign lat.xmeta = xmeta_q[XMETA_STAGES-1];
 
   always_comb begin
     for (int m = 0; m < NUM_MODULES; m++) begin
@@ -287,9 +300,9 @@ module trl_mac
   // The lanes decode rows from the phase; the stream must present the same row once the rows
   // read before the lock have left its STREAM_LAT pipeline.
   a_stream_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timing.locked && $past(timing.locked, STREAM_LAT) |->
-      int'(ctx.row) == (int'(timing.phase) + CYCLES_PER_XING - STREAM_LAT) % CYCLES_PER_XING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timing.locked && $past(
+      timing.locked, STREAM_LAT
+  ) |-> int'(ctx.row) == (int'(timing.phase) + CYCLES_PER_XING - STREAM_LAT) % CYCLES_PER_XING)
   else $error("stream row %0d on phase %0d", ctx.row, timing.phase);
 `endif
 endmodule

@@ -29,23 +29,34 @@ module trl_pack
   end
 
   // ---------------------------------------------------------------- capture, held one crossing
-  pkt_desc_t [  NUM_MODULES-1:0] cap_desc_q;
-  logic                          cap_valid_q;  // a frame: descriptors came and xmeta.valid
-  logic                          cap_resync_q;
-  logic                          cap_train_q;
-  logic      [BC_FIELD_BITS-1:0] cap_bc_q;
+  // The capture flags are triplicated: valid and RESYNC steer the start and level state.
+  typedef struct packed {
+    logic valid;   // a frame: descriptors came and xmeta.valid
+    logic resync;
+    logic train;
+  } cap_flags_t;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cap_valid_q  <= 1'b0;
-      cap_resync_q <= 1'b0;
-      cap_train_q  <= 1'b0;
-    end else if (ph[PH_CAPTURE]) begin
-      cap_valid_q  <= desc.valid && desc.xmeta.valid;
-      cap_resync_q <= desc.valid && desc.xmeta.resync;
-      cap_train_q  <= desc.valid && desc.xmeta.train;
-    end
-  end
+  pkt_desc_t  [  NUM_MODULES-1:0] cap_desc_q;
+  cap_flags_t                     cap_flags_d;
+  cap_flags_t                     cap_flags_q;
+  logic                           cap_mismatch;
+  logic                           alloc_mismatch;
+  logic       [BC_FIELD_BITS-1:0] cap_bc_q;
+
+  assign cap_flags_d.valid  = desc.valid && desc.xmeta.valid;
+  assign cap_flags_d.resync = desc.valid && desc.xmeta.resync;
+  assign cap_flags_d.train  = desc.valid && desc.xmeta.train;
+
+  trl_tmr_reg #(
+      .WIDTH($bits(cap_flags_t))
+  ) u_cap_flags (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (ph[PH_CAPTURE]),
+      .d_i       (cap_flags_d),
+      .q_o       (cap_flags_q),
+      .mismatch_o(cap_mismatch)
+  );
 
   always_ff @(posedge clk_i) begin
     if (ph[PH_CAPTURE]) begin
@@ -64,12 +75,12 @@ module trl_pack
       .rst_ni      (rst_ni),
       .ph_i        (ph),
       .desc_i      (desc.desc),
-      .valid_i     (cap_valid_q),
-      .resync_i    (cap_resync_q),
+      .valid_i     (cap_flags_q.valid),
+      .resync_i    (cap_flags_q.resync),
       .overloaded_o(overloaded),
       .want_o      (want),
       .grant_o     (grant),
-      .mismatch_o  (health.mismatch_pack)
+      .mismatch_o  (alloc_mismatch)
   );
 
   // ---------------------------------------------------------------- packets
@@ -83,7 +94,7 @@ module trl_pack
       .ph_i        (ph),
       .desc_i      (cap_desc_q),
       .bc_i        (cap_bc_q),
-      .valid_i     (cap_valid_q),
+      .valid_i     (cap_flags_q.valid),
       .overloaded_i(overloaded),
       .want_i      (want),
       .grant_i     (grant),
@@ -98,8 +109,8 @@ module trl_pack
       .rst_ni       (rst_ni),
       .ph_i         (ph),
       .phase_i      (timing.phase),
-      .frame_valid_i(cap_valid_q),
-      .frame_train_i(cap_train_q),
+      .frame_valid_i(cap_flags_q.valid),
+      .frame_train_i(cap_flags_q.train),
       .offset_i     (offset),
       .total_i      (total),
       .packet_i     (packet),
@@ -107,6 +118,8 @@ module trl_pack
       .lane_sof_o   (lane_sof_o),
       .train_drop_o (health.train_drop)
   );
+
+  assign health.mismatch_pack = alloc_mismatch || cap_mismatch;
 
   // the packer needs no TEST flag, CTRL bit or BC[11:9]
   /* verilator lint_off UNUSEDSIGNAL */

@@ -22,8 +22,12 @@ module trl_regfile
   localparam int unsigned ERR_FIELD_BITS = 8;
   localparam int unsigned ERR_CODE_BITS = REG_ADDR_BITS + ERR_FIELD_BITS;  // {address, code}
   localparam int unsigned RSP_STAGES = 3;  // request to response, cycles
+  localparam int unsigned TP_IDX_BITS = $clog2(TEST_PATTERN_REGS);
+  localparam int unsigned CAL_GAP_BITS = CAL_GAIN_LSB - PED_BITS;  // zero bits between the fields
+  localparam int unsigned ERR_GAP_BITS = DATA_BITS - REG_ADDR_BITS - ERR_FIELD_BITS;
+  localparam int unsigned MOD_STATE_STAGING_LSB = 16;
   localparam logic [DATA_BITS-1:0] BUILD_VALUE = {
-    16'(LINK_BITS), 4'd0, 4'(NUM_LANES), 8'(NUM_MODULES)
+    16'(LINK_BITS), 4'(0), 4'(NUM_LANES), 8'(NUM_MODULES)
   };
 
   typedef enum logic [3:0] {
@@ -457,15 +461,17 @@ module trl_regfile
       RK_TRAIN_LEN:             stage_b_d.data = DATA_BITS'(train_len_q);
       RK_ERR_CODE: begin
         stage_b_d.data = {
-          err_code_q[ERR_CODE_BITS-1-:REG_ADDR_BITS], 8'd0, err_code_q[ERR_FIELD_BITS-1:0]
+          err_code_q[ERR_CODE_BITS-1-:REG_ADDR_BITS],
+          ERR_GAP_BITS'(0),
+          err_code_q[ERR_FIELD_BITS-1:0]
         };
       end
       RK_FC_STATUS:             stage_b_d.data = DATA_BITS'(timing.locked);
       RK_MOD_STATE: begin
-        stage_b_d.data = (DATA_BITS'(ctx.sel_staging) << 16) | DATA_BITS'(ctx.quarantined);
+        stage_b_d.data = (DATA_BITS'(ctx.sel_staging) << MOD_STATE_STAGING_LSB) | DATA_BITS'(ctx.quarantined);
       end
       RK_TEST_PATTERN: begin
-        stage_b_d.data = DATA_BITS'(test_pattern_q[stage_a_q.sel.index[3:0]]);
+        stage_b_d.data = DATA_BITS'(test_pattern_q[stage_a_q.sel.index[TP_IDX_BITS-1:0]]);
       end
       RK_ALIGN_DELAY: begin
         stage_b_d.data = DATA_BITS'(align_delay_q[stage_a_q.sel.mod_idx[MODULE_IDX_BITS-1:0]]);
@@ -494,7 +500,9 @@ module trl_regfile
   always_comb begin
     rdata_d = stage_b_q.data;
     if (stage_b_q.sel.kind == RK_CAL) begin
-      rdata_d = DATA_BITS'({cal_word[CAL_BITS-1-:GAIN_BITS], 6'd0, cal_word[PED_BITS-1:0]});
+      rdata_d = DATA_BITS'({
+        cal_word[CAL_BITS-1-:GAIN_BITS], CAL_GAP_BITS'(0), cal_word[PED_BITS-1:0]
+      });
     end
     if (stage_b_q.write || (stage_b_q.err != ERR_NONE)) begin
       rdata_d = '0;

@@ -8,13 +8,13 @@ module trl_top
     input  logic [NUM_MODULES-1:0]                in_valid_i,
     input  logic [NUM_MODULES-1:0][BEAT_BITS-1:0] in_data_i,
     input  logic                                  fc_strobe_i,
-    input  logic [7:0]                            fc_code_i,
+    input  logic [            7:0]                fc_code_i,
     output logic [  NUM_LANES-1:0][LANE_BITS-1:0] lane_data_o,
     output logic                                  lane_sof_o,
     input  logic                                  i2c_scl_i,
     input  logic                                  i2c_sda_i,
     output logic                                  i2c_sda_oe_o,
-    input  logic [                           6:0] i2c_addr_i,
+    input  logic [            6:0]                i2c_addr_i,
     output logic                                  alarm_o
 );
   logic rst_n;
@@ -71,7 +71,8 @@ module trl_top
       .rst_ni(rst_n),
       .timing(timing),
       .lat   (lat_frame),
-      .desc  (desc_frame)
+      .desc  (desc_frame),
+      .health(health)
   );
 
   trl_pack u_pack (

@@ -1126,7 +1126,8 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
   ensure_ready();
   const build_t *b = &model.build;
   int x = bus_crossing(xing);
-  view_advance(&model.bus, x - 1);
+  /* the read data is taken the cycle after the request: on phase 9 that is after the commit */
+  view_advance(&model.bus, (model.locked && phase >= 9) ? x : x - 1);
   const cfg_t *cfg = &model.bus.cfg;
   reg_t r = decode_addr(addr, b->modules);
   unsigned value = 0;

@@ -38,7 +38,8 @@ reference flow.
 ## Use
 
 ```
-make lint test elab     # what CI runs (.ci/run): about 10 minutes on 8 cores
+make ci                 # what CI runs (.ci/run): lint, test and elab, about 10 minutes on 8 cores
+make lint test elab     # the same, one after the other
 make synth              # outside CI: synthesis and slow-corner timing (SYN_BUILD=large|small)
 ```
 
@@ -86,6 +87,23 @@ OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 The context rules of the accuracy test keep most latents below about 20 (doc/testplan.rst);
 the upper range is reached by `worstcase` and the saturation traffic.
 
+## Synthesis
+
+`make synth SYN_BUILD=small` (stock OpenROAD flow, ASAP7, hierarchical Yosys synthesis with
+`-noabc`, ring RAMs on the platform's 1R1W `fakeregfile_128x64`, one 400 MHz clock, 500 ps delays
+on every port, slow corner WC), run once on the small build (4 modules):
+
+| figure | small build |
+|---|---|
+| cells | 747,099 (trl_mac 403,157; context banks 187,585; trl_in 55,580; register file 48,278; trl_ctx 29,093; trl_fmt 11,132; trl_pack 8,587; rest under 4,000) |
+| area | 100,493 um2, 31.6 % sequential |
+| worst setup slack at WC, after synthesis (ideal clock, no placement, reset paths not timed) | +904.6 ps; total negative slack 0 |
+| worst path | trl_in decode stage: phase -> beat select -> code decode -> pedestal subtract, 1,526 ps |
+
+The full-size build (12 modules) has not been synthesized: scaled from the small build it is about
+two million cells, past one run of the flow on this machine; `make synth` (large) is untested.
+Placement, routing, hold and the fast corner (`make pnr`) are not set up.
+
 ## Known issues
 
 Features not yet built (specified in doc/interface.rst, marked there):
@@ -99,7 +117,8 @@ Features not yet built (specified in doc/interface.rst, marked there):
 - Formal proofs, coverage, mutation runs and the post-layout flow (`make pnr`) are not set up.
 
 Missed or unmeasured targets:
-- Synthesis and timing at 400 MHz: see "Synthesis" below.
+- Synthesis and timing at 400 MHz of the full-size build: not run (see "Synthesis"); the small
+  build meets 400 MHz after synthesis only.
 - Single-bit upsets in context words changing no output bit, and the two-crossing auto-quarantine
   on a double-bit upset: not measured (need scrub write-back and quarantine).
 
