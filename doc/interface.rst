@@ -433,5 +433,11 @@ names (a backdoor; each test that uses it says so):
   load, and release it no earlier than the next crossing;
 * commit target (until the commit FSM exists): ``trl_top.u_ctx.u_commit_target.copy_q[i]``,
   i = 0..2, {valid, module}; write all three copies;
+* triplicated registers (three copies ``copy_q[0..2]`` each), for upset tests:
+  ``u_fc.u_phase``, ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
+  ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
+  ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_level``, ``u_i2c.u_regfile.u_ctrl.u_reg``,
+  ``u_i2c.u_regfile.u_orbit_len.u_reg``, ``u_i2c.u_regfile.g_module[m].g_cell[c].u_cal.u_reg``,
+  ``u_health.g_cnt[i].u_cnt``, all under ``trl_top``; flip one bit of one copy;
 * reset clear done: ``trl_top.u_ctx.clear_done``, high from 12 cycles after the internal reset
   ends (10 row writes and the 2-cycle stream); load banks after it.
