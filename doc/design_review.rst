@@ -46,8 +46,10 @@ reference model's self-test. "Not yet built" names the feature that will carry t
        counters and ``alarm_o`` stay X.
      - serious
      - Banks cleared after reset; error capture and counters masked until the clear is done.
-     - ``small/reset`` (reset from random initial state and under traffic: counters zero,
-       ``alarm_o`` low); the netlist X-start run is not yet built (release flow)
+     - ``small/reset``, ``large/reset`` (random initial state, resets under traffic; after the
+       last reset every counter equals the model's count from zero and ``alarm_o`` equals
+       ERR_STATUS); ``alarm_o`` is not checked in the cycles right after reset; the netlist
+       X-start run is not yet built (release flow)
    * - 5
      - A swap releases an auto-quarantined module, then its last old-select frame re-quarantines
        it.
