@@ -36,19 +36,19 @@ All inputs are sampled on the rising edge of ``clk_i``; all outputs are driven f
 port                dir    width        meaning
 ==================  =====  ===========  =====================================================
 ``clk_i``           in     1            400 MHz, ten cycles per 40 MHz bunch crossing
-``rst_ni``          in     1            active low; through the reset synchronizer, so the
-                                        internal reset follows ``rst_ni`` by 2 cycles. Hold low
-                                        for at least 4 cycles.
+``rst_ni``          in     1            active low; through three reset synchronizers and a
+                                        2-of-3 voter per triplicated copy (one upset resets
+                                        no control state), so the internal reset follows
+                                        ``rst_ni`` by 2 cycles. Hold low for at least 4 cycles.
 ``in_valid_i``      in     N            beat valid, per module
 ``in_data_i``       in     N x 54       beat: code j of the beat at bits [9j+8 : 9j], j = 0..5
 ``fc_strobe_i``     in     1            fast-command strobe, one per crossing on phase 0
 ``fc_code_i``       in     8            fast-command code, valid with the strobe
 ``lane_data_o``     out    L x 16       lane frame words, lane l at bits [16l+15 : 16l]
 ``lane_sof_o``      out    1            high on phase 0 of every crossing that carries a frame
-``i2c_scl_i``       in     1            I2C clock, asynchronous *(engine not yet built)*
-``i2c_sda_i``       in     1            I2C data, asynchronous *(engine not yet built)*
-``i2c_sda_oe_o``    out    1            1 pulls SDA low (open drain) *(0 until the engine is
-                                        built)*
+``i2c_scl_i``       in     1            I2C clock, asynchronous (Slow control)
+``i2c_sda_i``       in     1            I2C data, asynchronous
+``i2c_sda_oe_o``    out    1            1 pulls SDA low (open drain)
 ``i2c_addr_i``      in     7            I2C target address, static strap
 ``alarm_o``         out    1            OR of the ERR_STATUS sticky bits
 ==================  =====  ===========  =====================================================
@@ -215,8 +215,7 @@ param r    contents
 9          [5:0] THRESHOLD, [31:6] reserved
 =========  ============================================================
 
-Commit range check *(not yet built)*: every weight in [-31, 31], every bias in [-16384, 16383],
-reserved bits and unused slots zero. Shifts are 0..15 by their width.
+The commit range check (Context store operations, Commit) limits every field.
 
 SECDED code
 -----------
@@ -248,9 +247,208 @@ Reset and module state
 
 After reset every bank is written with zero codewords (one row per cycle over all banks, done
 12 cycles after the internal reset ends) and every module is quarantined. Until then the stream's
-flags are masked and health events do not count. A quarantined frame's packet is header only with Q set. Releasing a
-module (at SWAP) and the commit FSM are *(not yet built)*; tests set the module state by the
-test access below.
+flags are masked, write-backs are off and health events do not count. A quarantined frame's
+packet is header only with Q set.
+
+Context store operations
+========================
+
+Timing terms
+------------
+
+*Step k* is the clock edge that ends phase 0 of crossing k + 1. At step k the context store
+applies the CTX_CMD in force from aligned crossing k (see "Register writes and state changes"),
+then its own transition for crossing k; the module state it leaves (quarantined, staging select)
+is that of frame k, stamped at (k+1, 1). At most one command is applied per step. BC(k) is the
+bunch counter of aligned crossing k.
+
+Commands
+--------
+
+CTX_CMD = {[11:8] arg, [3:0] op}; other bits ignored. A command is accepted or refused when
+requested (CMD_REFUSED, the refused write changes nothing) and, if accepted, applied at the step
+of the aligned crossing it is in force from.
+
+======  ================  =============================================  ==========================================
+op      name              accepted when                                   effect at its step k
+======  ================  =============================================  ==========================================
+1       STAGE m           m < N; STATE IDLE or LOADING; no clear busy    TARGET = m, STATE = LOADING; STAGE_CRC = 0,
+                                                                          CRC_WRITTEN = 0; staging zeroed during
+                                                                          crossing k + 1 (CLEAR_BUSY meanwhile)
+2       COMMIT m          STATE LOADING; m = TARGET; no clear busy       STATE = CHECKING
+3       ABORT             STATE LOADING, CHECKING or ARMED               from LOADING: STATE = IDLE; from CHECKING
+                                                                          or ARMED: STATE = LOADING, RESULT =
+                                                                          ABORT_CMD
+4       QUARANTINE m      m < N                                          m quarantined from frame k; a commit to m
+                                                                          in CHECKING or ARMED is aborted: STATE =
+                                                                          LOADING, RESULT = ABORT_QUAR
+5       CLEAR b           b = N (staging): STATE IDLE or LOADING; b < N:  bank b zeroed (below); CLEAR_BANK = b,
+                          m = b quarantined, no commit to it (STATE       CLEAR_DONE = 0 until done
+                          CHECKING .. RETURN with TARGET = b); no clear
+                          busy
+other                     never
+======  ================  =============================================  ==========================================
+
+A command is checked against the state when it is requested. From the cycle an ABORT or a
+QUARANTINE of the target is accepted until its step, the commit cannot enter SWAP; an ABORT
+accepted in CHECKING or ARMED returns to LOADING even if a check failure came first.
+
+Commit
+------
+
+::
+
+  IDLE -STAGE-> LOADING -COMMIT-> CHECKING -pass-> ARMED -BC = 0-> SWAP -> COPY -> RETURN -> IDLE
+                   ^                 | fail (code)     | ABORT, QUARANTINE of m, uncorrectable (code)
+                   +-----------------+-----------------+
+
+COMMIT m applied at step k:
+
+* **CHECKING**: staging is read in one pass, rows 0..9 presented (k+1, 2) .. (k+2, 1). It fails
+  with CHECK_UNCORR if any staging word is uncorrectable, CHECK_CRC if CRC_WRITTEN is 0 or the
+  CRC-32 of the corrected image differs from STAGE_CRC, CHECK_RANGE if the image breaks the range
+  check (below); when several apply, the lowest code. The result is applied at step k + 2: fail
+  gives STATE = LOADING with RESULT = the code; pass gives ARMED.
+* **ARMED**: at the first step j >= k + 3 with BC(j) = 0 (an orbit boundary), SWAP: from frame
+  j on, m's frames select staging and m is no longer quarantined (if it was).
+* **SWAP, COPY, RETURN**: once the last frame of m with the old select has left S4, staging is
+  copied into m's bank in one crossing (corrected data re-encoded, the raw codeword where
+  uncorrectable); from a later frame m selects its own bank again; once the last staging-select
+  frame has left S4, staging is zeroed, STATE = IDLE and RESULT = COMMITTED (or POISON_SWAPPED,
+  below). STATE is IDLE within 16 crossings of the SWAP. The copy is equal to staging, so output
+  does not change at COPY or RETURN.
+* An uncorrectable staging word seen at any time from CHECKING to RETURN: in CHECKING it fails
+  the check; in ARMED it aborts at the next step (ABORT_UNCORR, STATE = LOADING); from SWAP on it
+  records POISON_SWAPPED and, as staging is the bank m's newest frames select, quarantines m
+  (below); the commit runs to IDLE.
+* The commit target (the triplicated state that lets m's frames read staging) names m from SWAP
+  until RETURN ends. A frame reads staging only when its select is set and the target names its
+  module.
+
+Commit timing, SWAP at step j (m the target; output does not depend on the steps after j):
+
+=================  ==============  ======================================================
+step               state           effect
+=================  ==============  ======================================================
+k                  CHECKING        COMMIT applied; check rows presented (k+1, 2)..(k+2, 1)
+k + 2              ARMED           check result applied (or LOADING with its code)
+j                  SWAP            first step >= k + 3 with BC(j) = 0: frames j.. of m read
+                                   staging, m released, target names m
+j + 3              COPY            frame j - 1 has left S4; staging rows presented
+                                   (j+4, 1)..(j+5, 0) written into m's bank one cycle later
+j + 5              RETURN          frames j + 5.. of m read the own bank again
+j + 8              RETURN          frame j + 4 has left S4: staging zeroing starts, rows at the
+                                   ends of (j+9, 0)..(j+9, 9) (later if a module clear holds
+                                   the clear engine)
+j + 9              IDLE            first step with the zeroing done; target names none; RESULT
+=================  ==============  ======================================================
+
+A command requested on phase 0 of crossing k+1 (the cycle of step k) is checked with the command
+of step k applied; whether it sees the FSM's own transition of step k (check result, SWAP,
+RETURN, clear end, watchdog) is not specified. No context write is accepted before the lock or
+before the post-reset clear is done (CMD_REFUSED, STAGE_CLOSED). ALIGN_DELAY[m] requested on
+that phase 0 after a COMMIT m is refused (ALIGN_ACTIVE).
+
+Range check: every weight slot in [-31, 31] (the value -32 fails), every bias in [-16384,
+16383], bits [31:30] of words 0..16, bits [31:8] of parameter word 8 and [31:6] of word 9 zero,
+slot 4 of word 0 and row 9 word 0 zero, the unused layer-2 slots zero (lane 76 at rows 8 and 9,
+lanes 77..79 at every row).
+
+STAGE_CRC and CRC_WRITTEN change only at a STAGE (cleared) and a STAGE_CRC write. Staging is
+zeroed at every STAGE and before RETURN ends, and STAGE_CRC must be written after the STAGE: an image left from an earlier commit can never be committed to another module.
+
+Clear
+-----
+
+CLEAR b writes zero codewords into the ten rows of bank b, one row per cycle, and sets CLEAR_DONE
+after the last row; until then CLEAR_BUSY is 1 (from the command's step). A clear starting at
+step s writes row r at the end of (s+1, r), r = 0..9 (row 0 at the step edge itself);
+CLEAR_DONE = 1 and CLEAR_BUSY = 0 from (s+2, 0). Staging clears (CLEAR N, STAGE, RETURN) start at
+the command's step; a module clear of bank b at the first step s >= the command's step with
+s >= u + 4, u the last frame of b stamped unquarantined. Write-backs to b are off from the command's step until done (during a module clear's wait too). Staging
+is cleared in the crossing after the step; a module bank once no unquarantined frame of the
+module reads it (frames stamped before the QUARANTINE have left S4), within 6 crossings of the
+step. Every word of the bank reads zero once CLEAR_DONE is 1, and CLEAR_DONE is never 1 before the
+last row is written. Only one clear runs at a time (STAGE and RETURN zero staging the same way,
+without touching CLEAR_DONE or CLEAR_BANK).
+
+Scrub and upsets
+----------------
+
+Row r of every bank is read at the end of phase r and presented (decoded) on phase (r + 2) mod
+10, so every word is read every 10 cycles. A corrected word is written back, re-encoded, at the
+end of the cycle after its presentation, unless the bank is written in that cycle (clear, copy,
+staging write) or the word was written since its read; then the next read retries. An
+uncorrectable word is never rewritten except by a clear, a copy or a staging write.
+
+A frame reading a corrected word has C set if CTRL.REPORT_CORRECTED (so a single-bit upset marks
+exactly the frame whose view presents it before its write-back); one reading an uncorrectable
+word is poisoned (header only, Q).
+
+**Automatic quarantine**: an uncorrectable word presented in crossing c in the bank that frame c
+of module m selects (its own bank, or staging when m's frames select it) quarantines m from frame
+c (applied at step c); no other module changes state. Frames already stamped are poisoned if
+they read the word. An uncorrectable word in a bank no newest frame selects (a quarantined
+module's own bank after a SWAP away from it, staging before SWAP) quarantines nothing.
+
+Health events (counted once the post-reset clear is done):
+
+* CORR_CNT[b] (b = 0..N-1 own banks, b = N staging): one count per write-back.
+* UNCORR_CNT[b]: one count per row found holding an uncorrectable word, once until that row is
+  next written; ERR_STATUS.UNCORR with it.
+
+Watchdogs
+---------
+
+A watchdog counts crossings in each hardware-paced state and returns the FSM to a safe state,
+with ERR_CODE WATCHDOG (address 0x02D4), ERR_STATUS.WDOG, a count in WDOG_TRIP_CNT and the FSM
+id in WDOG_LAST:
+
+======  ==============  ===========================================  ==================================
+id      FSM             bound                                         safe state
+======  ==============  ===========================================  ==================================
+1       commit          CHECKING 4, ARMED ORBIT_LEN + 16, SWAP to      CHECKING, ARMED: LOADING; SWAP..
+                        RETURN together 24 crossings                  RETURN: IDLE, target quarantined,
+                                                                      own select; RESULT WATCHDOG
+2       clear           32 crossings from its step                    clear abandoned, CLEAR_BUSY 0,
+                                                                      CLEAR_DONE 0
+3       training        TRAIN_LEN + 1 crossings                       training off
+4       phase           phase counter outside 0..9                    phase 0
+5       I2C target      2^20 cycles without SCL edge in a transfer    idle, SDA released
+======  ==============  ===========================================  ==================================
+
+LOADING and IDLE have none. A test forces a stuck state by writing two copies of a triplicated
+state register (Test access).
+
+Commit results and errors
+-------------------------
+
+A check failure or abort (codes 0x10 .. 0x16) is recorded in CTX_STATUS.RESULT; all of them
+except ABORT_CMD also set ERR_STATUS.COMMIT and, if ERR_CODE is 0, capture the code with address
+0x0080. RESULT is 0x00 after reset and 0x01 (COMMITTED) after a commit that ran to IDLE cleanly.
+
+Context registers and windows
+-----------------------------
+
+=======================  ========================================================================
+register                 contents
+=======================  ========================================================================
+CTX_CMD (WO)             command, above; reads 0
+CTX_STATUS (RO)          [2:0] STATE (0 IDLE, 1 LOADING, 2 CHECKING, 3 ARMED, 4 SWAP, 5 COPY,
+                         6 RETURN), [7:4] TARGET (0 in IDLE), [8] CRC_WRITTEN, [9] CLEAR_BUSY,
+                         [10] CLEAR_DONE, [15:12] CLEAR_BANK, [23:16] RESULT
+STAGE_CRC (RW)           CRC-32 of the staged image; written only in LOADING (else STAGE_CLOSED);
+                         sets CRC_WRITTEN
+CTX_WIN b, word w        own bank b < N, image word w = 18 r + w' (0..179): read only; a write is
+                         refused with BANK_ACTIVE (own banks change only by copy, clear and
+                         scrub)
+STAGE_WIN word w         staging word w: read; written in LOADING while no clear is busy (else
+                         STAGE_CLOSED), encoded and stored at the step of its crossing
+=======================  ========================================================================
+
+A window read returns the corrected data of the word (the data bits as stored where
+uncorrectable), as presented within 10 cycles of the request. Word indices 180..255 are
+reserved. Context registers are read at crossing resolution.
 
 Fast commands and bunch counter
 ===============================
@@ -265,7 +463,7 @@ command         code     effect on aligned crossing k
 ==============  =======  ======================================================================
 IDLE            0xA5     none
 BCR             0xAA     BC(k) = BCR_VALUE
-RESYNC          0x96     packer start s = 0 and every level bit A = 0 for crossing k
+RESYNC          0x96     packer start s = 0 and every deficit D = 0 for crossing k
 TEST            0xF0     every module's frame k uses TEST_PATTERN
 LINK_RESET      0x55     lane frames of aligned crossings k .. k + TRAIN_LEN - 1 carry
                          TRAIN_WORD; a LINK_RESET inside the window restarts it; TRAIN_LEN 0
@@ -308,16 +506,27 @@ Per crossing, for each module m:
    and it wants x_m = n_m - K more latents.
 2. R = C - sum used_m; q = floor(R / 6) quanta of one latent each.
 3. Full rounds: the largest level l with sum over m of min(x_m, l) <= q; every module gets
-   min(x_m, l) quanta. p = q - that sum quanta are left. P = the modules with x_m > l (still
-   wanting).
-4. Partial round (when P is not empty): the p quanta go to modules of P, first those with level
-   bit A = 0, then those with A = 1, each group in rotated order s, s+1, ..., N-1, 0, ..., s-1.
-5. Level update: if P is empty or p = 0, nothing changes. Else every module of P adds one to A
-   if it won; then, if no module of P is at 0, every module of P drops by one; every module
-   outside P gets A = 0. (Clearing A when P is empty would leave only the rotation to break
-   ties, which favours module m over m+1 in N-1 of N crossings.)
-6. s advances by one (mod N) every crossing. RESYNC on crossing k makes s = 0 and every A = 0
-   before crossing k is allocated. After reset s = 0 and A = 0 for aligned crossing 0.
+   min(x_m, l) quanta. p = q - that sum quanta are left (p < |P|). P = the modules with
+   x_m > l (still wanting).
+4. Partial round (when P is not empty): the p quanta go to the p modules of P with the largest
+   deficit D_m, ties in rotated order s, s+1, ..., N-1, 0, ..., s-1.
+5. Deficit update: every module of P adds the share p S / |P| to D_m and every winner subtracts
+   S; modules outside P keep D_m. S = lcm(1..N), so the share is an integer:
+
+   ======================  =======  =======  ==============
+   item                    large    small    formal packer
+   ======================  =======  =======  ==============
+   S                       27,720   12       6
+   D_m, two's complement   18 bits  7 bits   6 bits
+   ======================  =======  =======  ==============
+
+   D_m is m's fair share of partial quanta (p / |P| in each partial round it is in) minus the
+   quanta it won, in units of 1/S quantum; the deficits sum to 0. D_m saturates at its range,
+   at least 4 S either way; no load reaches it (|D_m| < 1.5 S). (A one-bit level served a
+   module that re-enters the partial round first every time, and could starve one that is in
+   every round.)
+6. s advances by one (mod N) every crossing. RESYNC on crossing k makes s = 0 and every D = 0
+   before crossing k is allocated. After reset s = 0 and D = 0 for aligned crossing 0.
 7. A module granted g quanta sends its K + g highest-ranked latents; if that drops any, T is set.
 
 The packer runs on every aligned crossing, training ones included.
@@ -333,8 +542,7 @@ every word and its packets are dropped (TRAIN_DROP_CNT counts one per training f
 Registers
 =========
 
-32-bit registers at word-aligned 16-bit byte addresses, little-endian over I2C *(engine not yet
-built)*. Reserved bits read 0 and are ignored on write. All configuration is in triplicated,
+32-bit registers at word-aligned 16-bit byte addresses, little-endian over I2C. Reserved bits read 0 and are ignored on write. All configuration is in triplicated,
 self-correcting registers.
 
 ======================  ==================  ====  ==============================================  =================
@@ -351,23 +559,24 @@ address                 name                acc.  fields                        
 0x0020                  FC_STATUS           RO    [0] locked                                      0
 0x0024                  MOD_STATE           RO    [N-1:0] quarantined, [N+15:16] staging select   quarantined all 1
 0x0040 + 4k, k = 0..15  TEST_PATTERN        RW    codes 3k, 3k+1, 3k+2 at [8:0], [17:9], [26:18]  0
-0x0080                  CTX_CMD             WO    *(not yet built)*
-0x0084                  CTX_STATUS          RO    *(not yet built)*
-0x0088                  STAGE_CRC           RW    *(not yet built)*
-0x0100 + 4m             ALIGN_DELAY         RW    [3:0]; written only while m is quarantined      0
+0x0080                  CTX_CMD             WO    {[11:8] arg, [3:0] op}: Context store ops.     --
+0x0084                  CTX_STATUS          RO    state, target, clear, result (same section)     0
+0x0088                  STAGE_CRC           RW    [31:0], written only in LOADING                 0
+0x0100 + 4m             ALIGN_DELAY         RW    [3:0]; written only while m is quarantined,     0
+                                                  no commit to m in CHECKING or ARMED
 0x0140 + 4m             SHIFT_IN            RW    [3:0]                                           0
 0x0200 + 4m             FRAME_ERR_CNT       RC    [15:0]                                          0
-0x0240 + 4m             CORR_CNT            RC    *(not yet built)*
-0x0280 + 4m             UNCORR_CNT          RC    *(not yet built)*
+0x0240 + 4b, b = 0..N   CORR_CNT            RC    [15:0], write-backs of bank b (N staging)       0
+0x0280 + 4b, b = 0..N   UNCORR_CNT          RC    [15:0], rows found uncorrectable in bank b      0
 0x02C0                  FC_CODE_ERR_CNT     RC    [15:0]                                          0
 0x02C4                  FC_PHASE_ERR_CNT    RC    [15:0]                                          0
 0x02C8                  TRAIN_DROP_CNT      RC    [15:0], training frames                         0
 0x02CC                  VOTER_MISMATCH_CNT  RC    [15:0], cycles with a mismatch                  0
-0x02D0                  WDOG_TRIP_CNT       RC    *(not yet built)*
-0x02D4                  WDOG_LAST           RO    *(not yet built)*
+0x02D0                  WDOG_TRIP_CNT       RC    [15:0], watchdog trips                          0
+0x02D4                  WDOG_LAST           RO    [3:0] FSM id of the last trip                   0
 0x1000 + 0x100 m + 4c   CAL                 RW    [9:0] PEDESTAL, [25:16] GAIN (512 = 1.0)        ped 0, gain 512
-0x4000 + 0x400 b + 4w   CTX_WIN             RW    bank b word w *(not yet built)*
-0x7C00 + 4w             STAGE_WIN           RW    staging word w *(not yet built)*
+0x4000 + 0x400 b + 4w   CTX_WIN             RO    own bank b < N, word w < 180; write BANK_ACTIVE --
+0x7C00 + 4w             STAGE_WIN           RW    staging word w < 180, written only in LOADING   --
 ======================  ==================  ====  ==============================================  =================
 
 RO: write refused (ERR_READ_ONLY). W1C: write 1 to clear a bit. RC: any write clears. Counters
@@ -387,42 +596,64 @@ code    name                   cause
 ======  =====================  ===========================================================
 0x01    RESERVED_ADDR          write to a reserved address
 0x02    READ_ONLY              write to a read-only register
-0x03    ALIGN_ACTIVE           ALIGN_DELAY write to a module that is not quarantined
+0x03    ALIGN_ACTIVE           ALIGN_DELAY write to a module not quarantined, or with a commit to it in CHECKING or ARMED
 0x04    WRITE_BUSY             a second write requested in the same crossing
-0x05    PARTIAL_STOP           partial word at STOP *(not yet built)*
-0x06    PARTIAL_RSTART         partial word at repeated START *(not yet built)*
-0x07    BANK_ACTIVE            write to an active context bank *(not yet built)*
-0x08    STAGE_CLOSED           staging write outside LOADING *(not yet built)*
-0x09    CMD_REFUSED            CTX_CMD not allowed in the present state *(not yet built)*
+0x05    PARTIAL_STOP           partial word at STOP (ERR_STATUS.I2C)
+0x06    PARTIAL_RSTART         partial word at repeated START (ERR_STATUS.I2C)
+0x07    BANK_ACTIVE            write to an own (active) context bank
+0x08    STAGE_CLOSED           staging word or STAGE_CRC write outside LOADING or while a clear is busy
+0x09    CMD_REFUSED            CTX_CMD not allowed in the present state
 0x0A    READ_RESERVED          read of a reserved address (returns 0)
-0x10    CHECK_UNCORR           *(not yet built)* commit check: uncorrectable staging word
-0x11    CHECK_CRC              *(not yet built)* commit check: CRC-32 differs from STAGE_CRC
-0x12    CHECK_RANGE            *(not yet built)* commit check: range
-0x13    ABORT_CMD              *(not yet built)*
-0x14    ABORT_QUAR             *(not yet built)*
-0x15    ABORT_UNCORR           *(not yet built)*
-0x16    POISON_SWAPPED         *(not yet built)*
-0x20    WATCHDOG               *(not yet built)*
-0x21    I2C_TIMEOUT            *(not yet built)*
+0x10    CHECK_UNCORR           commit check: uncorrectable staging word
+0x11    CHECK_CRC              commit check: CRC-32 differs from STAGE_CRC, or STAGE_CRC not written
+0x12    CHECK_RANGE            commit check: range
+0x13    ABORT_CMD              commit aborted by ABORT (CTX_STATUS.RESULT only)
+0x14    ABORT_QUAR             commit aborted by QUARANTINE of its target
+0x15    ABORT_UNCORR           armed commit aborted: uncorrectable staging word
+0x16    POISON_SWAPPED         uncorrectable staging word after SWAP: target quarantined
+0x20    WATCHDOG               an FSM watchdog tripped (WDOG_LAST has its id)
+0x21    I2C_TIMEOUT            I2C transfer held beyond its bound (ERR_STATUS.I2C, WDOG)
 ======  =====================  ===========================================================
 
 ERR_STATUS bits: [0] REG refusal, [1] FC invalid or off-phase command, [2] FRAME missing beat,
-[3] VOTER mismatch, [4] UNCORR, [5] COMMIT, [6] WDOG, [7] I2C (4..7 *not yet built*).
+[3] VOTER mismatch, [4] UNCORR, [5] COMMIT, [6] WDOG, [7] I2C partial word or time-out.
 ``alarm_o`` is their OR. Events before the post-reset clear is done raise nothing.
+
+Slow control
+------------
+
+Fast-mode Plus I2C target, 7-bit address ``i2c_addr_i``; general call and other addresses get no
+ACK. SCL and SDA pass the two-flop synchronizer and a filter that takes a level after 24 equal
+samples (60 ns; a 50 ns spike is rejected); SDA is seen 4 cycles behind SCL, so a zero-hold
+controller cannot fake START or STOP. No clock stretching.
+
+* Write: [address W] [pointer hi] [pointer lo] [d0] [d1] ...; the 16-bit byte pointer is loaded
+  with its low byte. Bytes 0..2 of a word are ACKed; byte 3 sends the word {d3, d2, d1, d0} as
+  one register-bus write and is ACKed with its answer (NACK when refused, with the refusal's
+  code). The pointer moves on by 4 either way.
+* Read: [address R] returns the words from the pointer, each snapshot by one register-bus read
+  just before its byte 0 is sent (a refused read sends 0); after [address W] [pointer hi]
+  [pointer lo] a repeated START with R reads from that pointer.
+* A transfer ending inside a word leaves the pointer at that word: 1..3 bytes of a write at STOP
+  record PARTIAL_STOP, at a repeated START PARTIAL_RSTART, with the word's address, and nothing
+  is written. An unaligned pointer addresses reserved words.
+* Watchdog (id 5): 2^20 cycles without an SCL edge inside a transfer to this target release SDA,
+  return the target to idle and record I2C_TIMEOUT with the word's address (WDOG_TRIP_CNT,
+  WDOG_LAST 5, ERR_STATUS.WDOG and I2C).
 
 Register bus
 ------------
 
 Inside ``trl_i2c`` the bus engine drives the register file through ``trl_reg_if`` (instance
 ``reg_bus``): a request (``req_valid`` one cycle, ``req_write``, ``req_addr``, ``req_wdata``)
-gets one response (``rsp_valid`` one cycle, ``rsp_ok``, ``rsp_err``, ``rsp_rdata``) within 4
-cycles; the next request waits for it. A read returns the value in force.
+gets one response (``rsp_valid`` one cycle, ``rsp_ok``, ``rsp_err``, ``rsp_rdata``) within 16
+cycles (writes and configuration reads within 4; context registers and windows take longer); the
+next request waits for it. A read returns the value in force.
 
 Test access
 ===========
 
-Until the I2C engine and the commit FSM exist, tests reach the block by these hierarchical
-names (a backdoor; each test that uses it says so):
+Tests reach the block by these hierarchical names (a backdoor; each test that uses it says why):
 
 * register bus: force ``trl_top.u_i2c.reg_bus.req_*`` for one cycle, read ``rsp_*``;
 * bank b (0..N-1 own banks, N staging), row r, word w: ``trl_top.u_ctx.g_bank[b].u_bank.mem_q[18 r + w]``,
@@ -431,13 +662,25 @@ names (a backdoor; each test that uses it says so):
   i = 0..2, N bits each, bit m for module m; write all three copies;
 * a bank load is seen by the frames in flight: tests quarantine the module, wait 6 crossings,
   load, and release it no earlier than the next crossing;
-* commit target (until the commit FSM exists): ``trl_top.u_ctx.u_commit_target.copy_q[i]``,
-  i = 0..2, {valid, module}; write all three copies;
+* commit target: ``trl_top.u_ctx.u_commit_target.copy_q[i]``, i = 0..2, {valid, module}; write
+  all three copies. The commit FSM loads the target and the module-state registers only when it
+  changes them (commands, SWAP, RETURN, automatic quarantine), so a backdoor value stands until
+  then; tests that set them by backdoor keep the commit FSM in IDLE;
+* commit FSM state: ``trl_top.u_ctx.u_commit.u_state.copy_q[i]``, STATE encoding of CTX_STATUS;
+  clear FSM: ``trl_top.u_ctx.u_clear.u_state.copy_q[i]``; writing two copies forces a state
+  (watchdog tests);
 * triplicated registers (three copies ``copy_q[0..2]`` each), for upset tests:
   ``u_fc.u_phase``, ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
   ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
-  ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_level``, ``u_i2c.u_regfile.u_ctrl.u_reg``,
+  ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_level`` (the deficits D_m, w bits each at
+  [w m + w - 1 : w m]), ``u_i2c.u_regfile.u_ctrl.u_reg``,
   ``u_i2c.u_regfile.u_orbit_len.u_reg``, ``u_i2c.u_regfile.g_module[m].g_cell[c].u_cal.u_reg``,
   ``u_health.g_cnt[i].u_cnt``, all under ``trl_top``; flip one bit of one copy;
+* watchdog forcing (write two copies): ``u_fc.u_train_left`` (training crossings left),
+  ``u_fc.u_phase`` (10..15 is outside the phase range); a forced phase restarts the crossing, so
+  phase-based hand-overs in flight break: such a test resets afterwards;
+* reset tree (upset tests): synchronizer k = 0..2 ``trl_top.g_rst[k].u_sync.sync_q``, its 2-of-3
+  voter (the reset of TMR copy k) ``trl_top.g_rst[k].u_vote.rst_no``, the single-copy reset
+  voter ``trl_top.u_rst_vote``;
 * reset clear done: ``trl_top.u_ctx.clear_done``, high from 12 cycles after the internal reset
   ends (10 row writes and the 2-cycle stream); load banks after it.

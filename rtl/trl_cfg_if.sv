@@ -32,4 +32,5 @@ interface trl_cfg_if;
       input report_corrected
   );
   modport fc(input orbit_len, input bcr_value, input train_len);
+  modport ctx(input orbit_len);  // ARMED watchdog bound
 endinterface

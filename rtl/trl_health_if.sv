@@ -14,13 +14,21 @@ interface trl_health_if;
   logic mismatch_ctx;
   logic mismatch_pack;
   logic mismatch_regs;
-  logic [NUM_MODULES-1:0] ctx_corr;  // corrected-word event of a module's bank
-  logic [NUM_MODULES-1:0] ctx_uncorr;  // uncorrectable-word event
+  logic [NUM_BANKS-1:0] ctx_corr;  // write-back of a corrected word, per bank (N = staging)
+  logic [NUM_BANKS-1:0] ctx_uncorr;  // row newly found uncorrectable, per bank
   logic reg_err;  // register refusal recorded
-  logic commit_err;  // commit check failure or abort
-  logic wdog_trip;
-  logic [3:0] wdog_fsm;  // FSM id of the trip
-  logic i2c_err;
+  logic commit_err;  // commit check failure or abort (not ABORT_CMD): ERR_STATUS.COMMIT
+  logic [7:0] commit_code;  // its code, with commit_err
+  logic wdog_trip_ctx;  // commit or clear watchdog trip
+  logic [WDOG_ID_BITS-1:0] wdog_fsm_ctx;  // its FSM id
+  logic wdog_trip_fc;  // training or phase watchdog trip
+  logic [WDOG_ID_BITS-1:0] wdog_fsm_fc;
+  logic i2c_err;  // I2C partial word or time-out recorded: ERR_STATUS.I2C
+  logic wdog_trip_i2c;  // I2C target watchdog trip (ERR_CODE gets I2C_TIMEOUT from the register file)
+  // asynchronous errors for ERR_CODE (commit codes, watchdog), health -> register file, one cycle
+  logic async_err;
+  logic [7:0] async_code;
+  logic [REG_ADDR_BITS-1:0] async_addr;
   logic ctx_ready;  // post-reset bank clear done: events count from here on
   // register file access: combinational read, one-cycle clear pulse
   logic [REG_ADDR_BITS-1:0] rd_addr;
@@ -46,9 +54,16 @@ interface trl_health_if;
       input ctx_uncorr,
       input reg_err,
       input commit_err,
-      input wdog_trip,
-      input wdog_fsm,
+      input commit_code,
+      input wdog_trip_ctx,
+      input wdog_fsm_ctx,
+      input wdog_trip_fc,
+      input wdog_fsm_fc,
       input i2c_err,
+      input wdog_trip_i2c,
+      output async_err,
+      output async_code,
+      output async_addr,
       input ctx_ready,
       input rd_addr,
       output rd_data,
@@ -60,14 +75,21 @@ interface trl_health_if;
   modport in(output frame_err, output mismatch_in);
   modport mac(output mismatch_mac);
   modport fmt(output mismatch_fmt);
-  modport fc(output fc_code_err, output fc_phase_err, output mismatch_fc);
+  modport fc(
+      output fc_code_err,
+      output fc_phase_err,
+      output mismatch_fc,
+      output wdog_trip_fc,
+      output wdog_fsm_fc
+  );
   modport pack(output train_drop, output mismatch_pack);
   modport ctx(
       output ctx_corr,
       output ctx_uncorr,
       output commit_err,
-      output wdog_trip,
-      output wdog_fsm,
+      output commit_code,
+      output wdog_trip_ctx,
+      output wdog_fsm_ctx,
       output mismatch_ctx,
       output ctx_ready
   );
@@ -75,11 +97,15 @@ interface trl_health_if;
       output mismatch_regs,
       output reg_err,
       output i2c_err,
+      output wdog_trip_i2c,
       output rd_addr,
       input rd_data,
       input rd_hit,
       output clr,
       input err_status,
-      output err_status_clr
+      output err_status_clr,
+      input async_err,
+      input async_code,
+      input async_addr
   );
 endinterface

@@ -27,6 +27,8 @@ package trl_pkg;
   localparam int unsigned STAGING_BANK = NUM_MODULES;
   localparam int unsigned MODULE_IDX_BITS = (NUM_MODULES > 1) ? $clog2(NUM_MODULES) : 1;
   localparam int unsigned BANK_IDX_BITS = $clog2(NUM_BANKS);
+  localparam int unsigned TMR_COPIES = 3;
+  typedef logic [TMR_COPIES-1:0] tmr_rst_t;
 
   // ---------------------------------------------------------------- timing
   localparam int unsigned CYCLES_PER_XING = 10;
@@ -198,6 +200,51 @@ package trl_pkg;
   localparam int unsigned ERRS_WDOG = 6;  // watchdog trip
   localparam int unsigned ERRS_I2C = 7;  // I2C partial word or time-out
   localparam int unsigned ERR_STATUS_BITS = 8;
+
+  // ---------------------------------------------------------------- context store operations
+  localparam int unsigned CTX_OP_BITS = 4;
+  localparam int unsigned CTX_ARG_LSB = 8;  // CTX_CMD [11:8]
+  localparam int unsigned CTX_ARG_BITS = 4;
+  typedef enum logic [CTX_OP_BITS-1:0] {
+    CTX_OP_STAGE      = 4'd1,
+    CTX_OP_COMMIT     = 4'd2,
+    CTX_OP_ABORT      = 4'd3,
+    CTX_OP_QUARANTINE = 4'd4,
+    CTX_OP_CLEAR      = 4'd5
+  } ctx_op_e;
+
+  // Commit FSM state, as CTX_STATUS.STATE shows it.
+  localparam int unsigned COMMIT_STATE_BITS = 3;
+  typedef enum logic [COMMIT_STATE_BITS-1:0] {
+    CS_IDLE     = 3'd0,
+    CS_LOADING  = 3'd1,
+    CS_CHECKING = 3'd2,
+    CS_ARMED    = 3'd3,
+    CS_SWAP     = 3'd4,
+    CS_COPY     = 3'd5,
+    CS_RETURN   = 3'd6
+  } commit_state_e;
+
+  // CTX_STATUS fields.
+  localparam int unsigned CTXS_TARGET_LSB = 4;
+  localparam int unsigned CTXS_CRC_WRITTEN = 8;
+  localparam int unsigned CTXS_CLEAR_BUSY = 9;
+  localparam int unsigned CTXS_CLEAR_DONE = 10;
+  localparam int unsigned CTXS_CLEAR_BANK_LSB = 12;
+  localparam int unsigned CTXS_RESULT_LSB = 16;
+  localparam logic [7:0] CTX_RESULT_NONE = 8'h00;
+  localparam logic [7:0] CTX_RESULT_COMMITTED = 8'h01;
+
+  localparam int unsigned REG_RSP_MAX = 16;  // register bus: request to response, cycles
+  localparam int unsigned CTX_RSP_MAX = 13;  // context read forwarded to trl_ctx, cycles
+
+  // Watchdog FSM ids (WDOG_LAST).
+  localparam int unsigned WDOG_ID_BITS = 4;
+  localparam logic [WDOG_ID_BITS-1:0] WDOG_COMMIT = 4'd1;
+  localparam logic [WDOG_ID_BITS-1:0] WDOG_CLEAR = 4'd2;
+  localparam logic [WDOG_ID_BITS-1:0] WDOG_TRAINING = 4'd3;
+  localparam logic [WDOG_ID_BITS-1:0] WDOG_PHASE = 4'd4;
+  localparam logic [WDOG_ID_BITS-1:0] WDOG_I2C = 4'd5;
 
   // ---------------------------------------------------------------- helpers
   // Balanced popcount of 12 flags: full adders on triples, then a two-level sum.

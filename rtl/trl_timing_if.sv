@@ -9,7 +9,24 @@ interface trl_timing_if;
   // Event of aligned crossing k, held from phase 1 of crossing k+1 to phase 0 of crossing k+2.
   // report_corrected is left 0 here; trl_in fills it from CTRL at the stamp.
   xing_meta_t            evt;
+  // With xing_start of crossing k+1 (step k of the context store): BC(k) == 0, from the event
+  // being computed in that cycle (evt shows it from the next cycle).
+  logic                  bc_zero_next;
 
-  modport fc(output locked, output phase, output xing_start, output xing_slot, output evt);
-  modport unit(input locked, input phase, input xing_start, input xing_slot, input evt);
+  modport fc(
+      output locked,
+      output phase,
+      output xing_start,
+      output xing_slot,
+      output evt,
+      output bc_zero_next
+  );
+  modport unit(
+      input locked,
+      input phase,
+      input xing_start,
+      input xing_slot,
+      input evt,
+      input bc_zero_next
+  );
 endinterface
