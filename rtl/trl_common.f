@@ -11,5 +11,6 @@ rtl/trl_reg_if.sv
 rtl/trl_health_if.sv
 rtl/trl_tmr_reg.sv
 rtl/trl_rst_sync.sv
+rtl/trl_rst_vote.sv
 rtl/trl_sync2.sv
 rtl/trl_ram_1r1w.sv
