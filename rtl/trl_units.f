@@ -15,8 +15,15 @@ rtl/trl_pack_alloc.sv
 rtl/trl_pack_frame.sv
 rtl/trl_pack_lane.sv
 rtl/trl_pack.sv
+rtl/trl_ctx_scrub.sv
+rtl/trl_ctx_clear.sv
+rtl/trl_ctx_commit.sv
+rtl/trl_ctx_acc.sv
 rtl/trl_ctx.sv
+rtl/trl_ctx_check.sv
 rtl/trl_regfile.sv
+rtl/trl_i2c_filter.sv
+rtl/trl_i2c_target.sv
 rtl/trl_i2c.sv
 rtl/trl_health.sv
 rtl/trl_top.sv
