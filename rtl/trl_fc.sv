@@ -1,10 +1,12 @@
 // Fast-command decoder and timing: phase lock, phase and crossing counters, bunch counter,
-// training window, and the per-crossing event of aligned crossing k, computed in crossing k+1.
+// training window, the per-crossing event of aligned crossing k (computed in crossing k+1), and
+// the watchdogs of the training window and the phase counter.
 module trl_fc
   import trl_pkg::*;
 (
     input logic                  clk_i,
     input logic                  rst_ni,
+    input tmr_rst_t              rst_tmr_ni,   // one per TMR copy
     input logic                  fc_strobe_i,
     input logic            [7:0] fc_code_i,
           trl_cfg_if.fc          cfg,
@@ -30,6 +32,7 @@ module trl_fc
   fc_cmd_t cmd_q;
   xing_meta_t evt_q;
   logic [TRAIN_LEN_BITS-1:0] train_left_q;  // training crossings still due after the last event
+  logic [TRAIN_LEN_BITS-1:0] train_wdog_q;  // training crossings still allowed by the watchdog
 
   logic locked_d;
   logic [PHASE_BITS-1:0] phase_d;
@@ -41,7 +44,11 @@ module trl_fc
   logic evt_en;
   xing_meta_t evt_d;
   logic [TRAIN_LEN_BITS-1:0] train_left_d;
+  logic [TRAIN_LEN_BITS-1:0] train_wdog_d;
+  logic train_trip;
+  logic phase_trip;
   logic [BC_BITS:0] bc_inc;
+  logic bc_wraps;
 
   logic mm_locked;
   logic mm_phase;
@@ -49,9 +56,13 @@ module trl_fc
   logic mm_cmd;
   logic mm_evt;
   logic mm_train;
+  logic mm_train_wdog;
+  logic mm_trip;
 
   // ---------------------------------------------------------------- phase lock and counters
   assign phase_wrap = phase_q >= LAST_PHASE;  // also recovers from an out-of-range value
+  // Phase watchdog: only a forced voted value (two copies) can leave 0..9; phase_wrap returns it to 0.
+  assign phase_trip = phase_q > LAST_PHASE;
   assign locked_d   = locked_q || fc_strobe_i;
   always_comb begin
     if (!locked_d) begin
@@ -68,7 +79,7 @@ module trl_fc
       .WIDTH(1)
   ) u_locked (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (locked_d),
       .q_o       (locked_q),
@@ -79,7 +90,7 @@ module trl_fc
       .WIDTH(PHASE_BITS)
   ) u_phase (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (phase_d),
       .q_o       (phase_q),
@@ -90,7 +101,7 @@ module trl_fc
       .WIDTH(SLOT_BITS)
   ) u_slot (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (locked_q && phase_wrap),
       .d_i       (slot_d),
       .q_o       (slot_q),
@@ -115,7 +126,7 @@ module trl_fc
       .WIDTH(CMD_BITS)
   ) u_cmd (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (phase_q == '0),
       .d_i       (cmd_d),
       .q_o       (cmd_q),
@@ -125,8 +136,9 @@ module trl_fc
   // ---------------------------------------------------------------- event of aligned crossing k
   // Computed on (k+1, 0) from the command of crossing k and the configuration in force then,
   // held from (k+1, 1) to (k+2, 0).
-  assign evt_en = locked_q && (phase_q == '0);
-  assign bc_inc = {1'b0, evt_q.bc} + (BC_BITS + 1)'(1);
+  assign evt_en   = locked_q && (phase_q == '0);
+  assign bc_inc   = {1'b0, evt_q.bc} + (BC_BITS + 1)'(1);
+  assign bc_wraps = !evt_q.valid || (bc_inc >= {1'b0, cfg.orbit_len});
 
   always_comb begin
     evt_d                  = '0;
@@ -137,21 +149,33 @@ module trl_fc
 
     if (cmd_q.bcr) begin
       evt_d.bc = cfg.bcr_value;
-    end else if (!evt_q.valid) begin
-      evt_d.bc = '0;  // crossing 0
-    end else if (bc_inc >= {1'b0, cfg.orbit_len}) begin
-      evt_d.bc = '0;
+    end else if (bc_wraps) begin
+      evt_d.bc = '0;  // crossing 0, or the orbit wraps
     end else begin
       evt_d.bc = bc_inc[BC_BITS-1:0];
     end
 
-    // The window length is taken at the LINK_RESET; a LINK_RESET restarts it.
+    // The window length is taken at the LINK_RESET; a LINK_RESET restarts it. The watchdog allows
+    // TRAIN_LEN crossings after the LINK_RESET's own (TRAIN_LEN + 1 in all, one more than the
+    // window), so only a forced train_left_q outlives it; then training is switched off.
+    train_trip = 1'b0;
     if (cmd_q.link_reset) begin
       evt_d.train  = cfg.train_len != '0;
       train_left_d = (cfg.train_len != '0) ? cfg.train_len - TRAIN_LEN_BITS'(1) : '0;
+      train_wdog_d = cfg.train_len;
+    end else if (train_left_q == '0) begin
+      evt_d.train  = 1'b0;
+      train_left_d = '0;
+      train_wdog_d = '0;  // no window open: training without a LINK_RESET trips at once
+    end else if (train_wdog_q == '0) begin
+      evt_d.train  = 1'b0;
+      train_left_d = '0;
+      train_wdog_d = '0;
+      train_trip   = 1'b1;
     end else begin
-      evt_d.train  = train_left_q != '0;
-      train_left_d = (train_left_q != '0) ? train_left_q - TRAIN_LEN_BITS'(1) : '0;
+      evt_d.train  = 1'b1;
+      train_left_d = train_left_q - TRAIN_LEN_BITS'(1);
+      train_wdog_d = train_wdog_q - TRAIN_LEN_BITS'(1);
     end
   end
 
@@ -159,7 +183,7 @@ module trl_fc
       .WIDTH(EVT_BITS)
   ) u_evt (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (evt_en),
       .d_i       (evt_d),
       .q_o       (evt_q),
@@ -170,20 +194,69 @@ module trl_fc
       .WIDTH(TRAIN_LEN_BITS)
   ) u_train_left (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (evt_en),
       .d_i       (train_left_d),
       .q_o       (train_left_q),
       .mismatch_o(mm_train)
   );
 
+  trl_tmr_reg #(
+      .WIDTH(TRAIN_LEN_BITS)
+  ) u_train_wdog (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (evt_en),
+      .d_i       (train_wdog_d),
+      .q_o       (train_wdog_q),
+      .mismatch_o(mm_train_wdog)
+  );
+
   // ---------------------------------------------------------------- outputs
   // The locking cycle is (0, 0) for every unit: locked includes the strobe that locks.
-  assign timing.locked     = locked_d;
-  assign timing.phase      = phase_q;
-  assign timing.xing_start = locked_d && (phase_q == '0);
-  assign timing.xing_slot  = slot_q;
-  assign timing.evt        = evt_q;
+  assign timing.locked       = locked_d;
+  assign timing.phase        = phase_q;
+  assign timing.xing_start   = locked_d && (phase_q == '0);
+  assign timing.xing_slot    = slot_q;
+  assign timing.evt          = evt_q;
+  // BC(k) == 0 in the cycle the event of aligned crossing k is computed, (k+1, 0); taken from the
+  // BC mux selects rather than the mux output, so no zero test of evt_d.bc on the path.
+  assign timing.bc_zero_next = evt_en && (cmd_q.bcr ? (cfg.bcr_value == '0) : bc_wraps);
+
+  // Watchdog trips, registered in triplicate: a single-flop upset here must not fake a trip. The
+  // two never coincide (training trips on phase 0, the phase watchdog off 0..9).
+  typedef struct packed {
+    logic                    trip;
+    logic [WDOG_ID_BITS-1:0] fsm;
+  } wdog_trip_t;
+
+  wdog_trip_t trip_d;
+  wdog_trip_t trip_q;
+
+  always_comb begin
+    trip_d = '0;
+    if (phase_trip) begin
+      trip_d.trip = 1'b1;
+      trip_d.fsm  = WDOG_PHASE;
+    end else if (evt_en && train_trip) begin
+      trip_d.trip = 1'b1;
+      trip_d.fsm  = WDOG_TRAINING;
+    end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH($bits(wdog_trip_t))
+  ) u_trip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (trip_d),
+      .q_o       (trip_q),
+      .mismatch_o(mm_trip)
+  );
+
+  assign health.wdog_trip_fc = trip_q.trip;
+  assign health.wdog_fsm_fc  = trip_q.fsm;
 
   // Event pulses and the mismatch flag are registered; an upset here costs one count at most.
   always_ff @(posedge clk_i) begin
@@ -192,26 +265,37 @@ module trl_fc
       health.fc_phase_err <= 1'b0;
       health.mismatch_fc  <= 1'b0;
     end else begin
-      health.fc_code_err  <= decode_now && !code_known;
+      health.fc_code_err <= decode_now && !code_known;
       health.fc_phase_err <= fc_strobe_i && locked_q && (phase_q != '0);
-      health.mismatch_fc  <= mm_locked || mm_phase || mm_slot || mm_cmd || mm_evt || mm_train;
+      health.mismatch_fc  <= mm_locked || mm_phase || mm_slot || mm_cmd || mm_evt || mm_train
+          || mm_train_wdog || mm_trip;
     end
   end
 
 `ifndef SYNTHESIS
-  // Once locked the phase counts 0..9 and the lock holds.
-  a_phase_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |-> phase_q <= LAST_PHASE);
+  // Once locked the phase counts 0..9 and the lock holds; a forced phase outside 0..9 (watchdog
+  // tests) returns to 0 with a trip.
+  a_phase_recovers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_trip |=> (phase_q == '0) && health.wdog_trip_fc && (health.wdog_fsm_fc == WDOG_PHASE));
   a_phase_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      locked_q && (phase_q != LAST_PHASE) |=> phase_q == $past(
+      locked_q && (phase_q < LAST_PHASE) |=> (phase_q == $past(
       phase_q
-  ) + PHASE_BITS'(1));
+  ) + PHASE_BITS'(1)) || phase_trip);
   a_phase_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      locked_q && (phase_q == LAST_PHASE) |=> phase_q == '0);
+      locked_q && (phase_q == LAST_PHASE) |=> (phase_q == '0) || phase_trip);
   a_lock_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |=> locked_q);
+  a_bc_zero_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timing.bc_zero_next == (evt_en && (evt_d.bc == '0)));
+  // The training window never outlasts TRAIN_LEN + 1 crossings without a trip.
+  a_train_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_en && !cmd_q.link_reset && (train_left_q != '0) && (train_wdog_q == '0) |-> train_trip
+          && !evt_d.train);
   a_unlocked_phase0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !locked_q |-> phase_q == '0);
 `endif
