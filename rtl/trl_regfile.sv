@@ -1,15 +1,23 @@
 // Triplicated register file behind the register bus: address decode and refusals, the pending
-// write committed at the crossing boundary, the configuration outputs and a pipelined read path.
+// write committed at the crossing boundary, the configuration outputs, a pipelined read path, and
+// the context registers and windows forwarded to trl_ctx.
 module trl_regfile
   import trl_pkg::*;
 (
-    input logic               clk_i,
-    input logic               rst_ni,
-          trl_timing_if.unit  timing,
-          trl_reg_if.slave    bus,
-          trl_cfg_if.regs     cfg,
-          trl_ctx_acc_if.regs ctx,
-          trl_health_if.regs  health
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input tmr_rst_t                               rst_tmr_ni,       // one per TMR copy
+          trl_timing_if.unit                      timing,
+          trl_reg_if.slave                        bus,
+          trl_cfg_if.regs                         cfg,
+          trl_ctx_acc_if.regs                     ctx,
+          trl_health_if.regs                      health,
+    // I2C target's own errors (partial word, time-out): not bus requests
+    input logic                                   i2c_err_i,
+    input logic               [              7:0] i2c_code_i,
+    input logic               [REG_ADDR_BITS-1:0] i2c_addr_i,
+    input logic                                   i2c_wdog_trip_i,
+    input logic                                   i2c_mismatch_i
 );
   localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
   localparam int unsigned CELL_IDX_BITS = $clog2(NUM_CELLS);
@@ -21,7 +29,13 @@ module trl_regfile
   localparam int unsigned CAL_GAIN_LSB = 16;  // GAIN field of the CAL register
   localparam int unsigned ERR_FIELD_BITS = 8;
   localparam int unsigned ERR_CODE_BITS = REG_ADDR_BITS + ERR_FIELD_BITS;  // {address, code}
-  localparam int unsigned RSP_STAGES = 3;  // request to response, cycles
+  localparam int unsigned RSP_STAGES = 3;  // request to response, non-context registers, cycles
+  localparam int unsigned CTX_AGE_BITS = $clog2(CTX_RSP_MAX + 1);
+  localparam int unsigned CTX_WIN_BANKS_MAX = 12;  // address room of CTX_WIN: 0x4000..0x6FFF
+  localparam logic [REG_ADDR_BITS-1:0] CTX_WIN_STRIDE = 16'h0400;
+  localparam logic [REG_ADDR_BITS-1:0] CTX_WIN_LIMIT = REG_CTX_WIN
+      + REG_ADDR_BITS'(CTX_WIN_BANKS_MAX) * CTX_WIN_STRIDE;
+  localparam int unsigned STAGE_WIN_LSB = 10;  // STAGE_WIN: 0x7C00..0x7FFF
   localparam int unsigned TP_IDX_BITS = $clog2(TEST_PATTERN_REGS);
   localparam int unsigned CAL_GAP_BITS = CAL_GAIN_LSB - PED_BITS;  // zero bits between the fields
   localparam int unsigned ERR_GAP_BITS = DATA_BITS - REG_ADDR_BITS - ERR_FIELD_BITS;
@@ -30,7 +44,7 @@ module trl_regfile
     16'(LINK_BITS), 4'(0), 4'(NUM_LANES), 8'(NUM_MODULES)
   };
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     RK_RESERVED,
     RK_ID,
     RK_BUILD,
@@ -46,7 +60,9 @@ module trl_regfile
     RK_ALIGN_DELAY,
     RK_SHIFT_IN,
     RK_CAL,
-    RK_HEALTH  // counters of trl_health
+    RK_HEALTH,        // counters of trl_health
+    RK_WDOG_LAST,     // read-only register of trl_health
+    RK_CTX            // forwarded to trl_ctx
   } reg_kind_e;
 
   typedef struct packed {
@@ -55,14 +71,22 @@ module trl_regfile
     logic [CELL_IDX_BITS-1:0] index;    // TEST_PATTERN register, CAL cell
   } reg_sel_t;
 
-  // Pending write: decoded target and raw write data.
+  // Pending write: decoded target, address (for trl_ctx) and raw write data.
   typedef struct packed {
-    logic valid;
-    reg_sel_t sel;
-    logic [DATA_BITS-1:0] data;
+    logic                     valid;
+    reg_sel_t                 sel;
+    logic [REG_ADDR_BITS-1:0] addr;
+    logic [DATA_BITS-1:0]     data;
   } pend_t;
 
   localparam int unsigned PEND_BITS = $bits(pend_t);
+
+  // CTX_CMD, CTX_STATUS, STAGE_CRC and the window regions; trl_ctx decodes banks and words in them.
+  function automatic logic is_ctx_addr(input logic [REG_ADDR_BITS-1:0] addr);
+    return (addr[1:0] == 2'b00) && ((addr == REG_CTX_CMD) || (addr == REG_CTX_STATUS)
+        || (addr == REG_STAGE_CRC) || ((addr >= REG_CTX_WIN) && (addr < CTX_WIN_LIMIT))
+        || (addr[REG_ADDR_BITS-1:STAGE_WIN_LSB] == REG_STAGE_WIN[REG_ADDR_BITS-1:STAGE_WIN_LSB]));
+  endfunction
 
   // Reserved bits, unbuilt registers and modules or cells beyond the build decode as reserved.
   function automatic reg_sel_t decode_addr(input logic [REG_ADDR_BITS-1:0] addr,
@@ -102,7 +126,12 @@ module trl_regfile
         sel.kind    = RK_CAL;
         sel.mod_idx = addr[11:8];
         sel.index   = addr[7:2];
+      end else if (is_ctx_addr(addr)) begin
+        sel.kind = RK_CTX;
+      end else if (addr == REG_WDOG_LAST) begin
+        sel.kind = RK_WDOG_LAST;
       end else if (health_hit) begin
+        // every counter index of trl_health, CORR_CNT and UNCORR_CNT [N] (staging) included
         sel.kind = (addr == REG_ERR_STATUS) ? RK_ERR_STATUS : RK_HEALTH;
       end
     end
@@ -111,7 +140,7 @@ module trl_regfile
 
   function automatic logic is_ro_kind(input reg_kind_e kind);
     return (kind == RK_ID) || (kind == RK_BUILD) || (kind == RK_FC_STATUS)
-        || (kind == RK_MOD_STATE);
+        || (kind == RK_MOD_STATE) || (kind == RK_WDOG_LAST);
   endfunction
 
   function automatic logic sel_is(input reg_sel_t sel, input reg_kind_e kind,
@@ -120,24 +149,43 @@ module trl_regfile
   endfunction
 
   // ---------------------------------------------------------------- request decision (cycle 0)
-  reg_sel_t                      req_sel;
-  logic     [ERR_FIELD_BITS-1:0] req_err;
-  logic                          req_refused;
-  logic                          wr_accept;
-  logic                          locked;
-  logic                          was_locked_q;  // locked in the previous cycle
-  logic                          was_locked_mm;
-  logic                          at_last_phase;
-  logic                          commit;
-  logic                          busy;
-  pend_t                         pend_q;
-  pend_t                         pend_d;
-  logic                          pend_en;
-  logic                          pend_mm;
-  logic     [ ERR_CODE_BITS-1:0] err_code_q;
-  logic     [ ERR_CODE_BITS-1:0] err_code_d;
-  logic                          err_code_en;
-  logic                          err_code_mm;
+  typedef struct packed {
+    logic                     valid;
+    logic [ADDR_MOD_BITS-1:0] module_idx;
+  } cmd_commit_t;
+
+  localparam int unsigned CMD_COMMIT_BITS = $bits(cmd_commit_t);
+
+  reg_sel_t                         req_sel;
+  logic                             ctx_hit;  // request to a context address
+  logic        [ERR_FIELD_BITS-1:0] own_err;  // the register file's own refusal
+  logic        [ERR_FIELD_BITS-1:0] ctx_err;  // trl_ctx's refusal of a context write
+  logic        [ERR_FIELD_BITS-1:0] req_err;
+  logic        [   NUM_MODULES-1:0] align_allowed;
+  cmd_commit_t                      cmd_commit_q;
+  cmd_commit_t                      cmd_commit_d;
+  logic                             cmd_commit_en;
+  logic                             cmd_commit_mm;
+  logic                             ctx_rd_refused;  // context read answered refused (or late)
+  logic        [ERR_FIELD_BITS-1:0] ctx_rd_err;
+  logic        [ REG_ADDR_BITS-1:0] ctx_rd_addr;
+  logic                             async_valid;
+  logic                             req_refused;
+  logic                             wr_accept;
+  logic                             locked;
+  logic                             was_locked_q;  // locked in the previous cycle
+  logic                             was_locked_mm;
+  logic                             at_last_phase;
+  logic                             commit;
+  logic                             busy;
+  pend_t                            pend_q;
+  pend_t                            pend_d;
+  logic                             pend_en;
+  logic                             pend_mm;
+  logic        [ ERR_CODE_BITS-1:0] err_code_q;
+  logic        [ ERR_CODE_BITS-1:0] err_code_d;
+  logic                             err_code_en;
+  logic                             err_code_mm;
 
   assign locked         = timing.locked;
   assign at_last_phase  = locked && (timing.phase == LAST_PHASE);
@@ -147,46 +195,81 @@ module trl_regfile
 
   assign health.rd_addr = bus.req_addr;
   assign req_sel        = decode_addr(bus.req_addr, health.rd_hit);
+  assign ctx_hit        = is_ctx_addr(bus.req_addr);
+
+  // A COMMIT delivered to trl_ctx at the end of phase 9 is applied at the step, the end of the next
+  // phase 0, so align_ok does not show it in that cycle; an ALIGN_DELAY write accepted then would
+  // be in force after the commit entered CHECKING. The delivered COMMIT refuses it until the step.
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_align_allowed
+    assign align_allowed[m] = ctx.align_ok[m]
+        && !(cmd_commit_q.valid && (32'(cmd_commit_q.module_idx) == m));
+  end
 
   always_comb begin
-    req_err = ERR_NONE;
+    own_err = ERR_NONE;
     if (req_sel.kind == RK_RESERVED) begin
-      req_err = bus.req_write ? ERR_RESERVED_ADDR : ERR_READ_RESERVED;
+      own_err = bus.req_write ? ERR_RESERVED_ADDR : ERR_READ_RESERVED;
     end else if (bus.req_write) begin
-      if (is_ro_kind(req_sel.kind)) begin
-        req_err = ERR_READ_ONLY;
+      if (is_ro_kind(req_sel.kind) || (bus.req_addr == REG_CTX_STATUS)) begin
+        own_err = ERR_READ_ONLY;
       end else if ((req_sel.kind == RK_ALIGN_DELAY)
-                   && !ctx.quarantined[req_sel.mod_idx[MODULE_IDX_BITS-1:0]]) begin
-        req_err = ERR_ALIGN_ACTIVE;
+                   && !align_allowed[req_sel.mod_idx[MODULE_IDX_BITS-1:0]]) begin
+        own_err = ERR_ALIGN_ACTIVE;
       end else if (busy) begin
-        req_err = ERR_WRITE_BUSY;
+        own_err = ERR_WRITE_BUSY;
       end
     end
   end
 
+  // When several refusals apply, the lowest code is given.
+  assign ctx_err = (ctx_hit && bus.req_write) ? ctx.wr_err : ERR_NONE;
+  assign req_err = (own_err == ERR_NONE) ? ctx_err :
+      ((ctx_err == ERR_NONE) || (own_err < ctx_err)) ? own_err : ctx_err;
+
   assign req_refused = bus.req_valid && (req_err != ERR_NONE);
-  assign wr_accept   = bus.req_valid && bus.req_write && (req_err == ERR_NONE);
+  assign wr_accept = bus.req_valid && bus.req_write && (req_err == ERR_NONE);
+
+  assign ctx.req_valid = bus.req_valid && ctx_hit;
+  assign ctx.req_write = bus.req_write;
+  assign ctx.req_addr = bus.req_addr;
+  assign ctx.req_wdata = bus.req_wdata;
+  assign ctx.wr_accept = wr_accept && ctx_hit;
 
   trl_tmr_reg #(
       .WIDTH(1)
   ) u_was_locked (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (locked),
       .q_o       (was_locked_q),
       .mismatch_o(was_locked_mm)
   );
 
-  // ERR_CODE keeps the first refusal; any accepted write to it clears it.
+  // ERR_CODE keeps the first error: a refusal of this cycle's request, a refused context read, else
+  // an asynchronous error of trl_health (commit result, watchdog). Any accepted write clears it; an
+  // asynchronous error in the cycle of the clear is kept.
+  assign async_valid = health.async_err && (health.async_code != ERR_NONE);
+
   always_comb begin
     err_code_en = 1'b0;
     err_code_d  = '0;
-    if (wr_accept && (req_sel.kind == RK_ERR_CODE)) begin
-      err_code_en = 1'b1;
-    end else if (req_refused && (err_code_q == '0)) begin
+    if (req_refused && (err_code_q == '0)) begin
       err_code_en = 1'b1;
       err_code_d  = {bus.req_addr, req_err};
+    end else if (ctx_rd_refused && (err_code_q == '0)) begin
+      err_code_en = 1'b1;
+      err_code_d  = {ctx_rd_addr, ctx_rd_err};
+    end else if (i2c_err_i && (err_code_q == '0)) begin
+      // the target never requests in the cycle it reports, so no bus refusal competes
+      err_code_en = 1'b1;
+      err_code_d  = {i2c_addr_i, i2c_code_i};
+    end else if (wr_accept && (req_sel.kind == RK_ERR_CODE)) begin
+      err_code_en = 1'b1;
+      err_code_d  = async_valid ? {health.async_addr, health.async_code} : '0;
+    end else if (async_valid && (err_code_q == '0)) begin
+      err_code_en = 1'b1;
+      err_code_d  = {health.async_addr, health.async_code};
     end
   end
 
@@ -194,7 +277,7 @@ module trl_regfile
       .WIDTH(ERR_CODE_BITS)
   ) u_err_code (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (err_code_en),
       .d_i       (err_code_d),
       .q_o       (err_code_q),
@@ -205,13 +288,14 @@ module trl_regfile
   assign health.clr = wr_accept && (req_sel.kind == RK_HEALTH);
   assign health.err_status_clr = (wr_accept && (req_sel.kind == RK_ERR_STATUS)) ?
       bus.req_wdata[ERR_STATUS_BITS-1:0] : '0;
-  assign health.i2c_err = 1'b0;  // no I2C engine yet
+  assign health.i2c_err = i2c_err_i;
+  assign health.wdog_trip_i2c = i2c_wdog_trip_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       health.reg_err <= 1'b0;
     end else begin
-      health.reg_err <= req_refused;
+      health.reg_err <= req_refused || ctx_rd_refused;
     end
   end
 
@@ -228,7 +312,7 @@ module trl_regfile
     pend_d  = pend_q;
     if (wr_accept) begin
       pend_en = 1'b1;
-      pend_d  = '{valid: 1'b1, sel: req_sel, data: bus.req_wdata};
+      pend_d  = '{valid: 1'b1, sel: req_sel, addr: bus.req_addr, data: bus.req_wdata};
     end else if (commit) begin
       pend_en = 1'b1;
       pend_d  = '0;
@@ -239,11 +323,40 @@ module trl_regfile
       .WIDTH(PEND_BITS)
   ) u_pend (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (pend_en),
       .d_i       (pend_d),
       .q_o       (pend_q),
       .mismatch_o(pend_mm)
+  );
+
+  // The context write is delivered to trl_ctx on the cycle its entry commits.
+  assign ctx.wr_commit = commit && (pend_q.sel.kind == RK_CTX);
+  assign ctx.wr_addr   = pend_q.addr;
+  assign ctx.wr_data   = pend_q.data;
+
+  // Delivered COMMIT m, until the step that applies it (after the lock; ALIGN_DELAY guard above).
+  always_comb begin
+    cmd_commit_en = 1'b0;
+    cmd_commit_d  = '0;
+    if (ctx.wr_commit && (pend_q.addr == REG_CTX_CMD)
+        && (pend_q.data[CTX_OP_BITS-1:0] == CTX_OP_COMMIT)) begin
+      cmd_commit_en = 1'b1;
+      cmd_commit_d  = '{valid: 1'b1, module_idx: pend_q.data[CTX_ARG_LSB+:CTX_ARG_BITS]};
+    end else if (cmd_commit_q.valid && timing.xing_start && was_locked_q) begin
+      cmd_commit_en = 1'b1;
+    end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH(CMD_COMMIT_BITS)
+  ) u_cmd_commit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (cmd_commit_en),
+      .d_i       (cmd_commit_d),
+      .q_o       (cmd_commit_q),
+      .mismatch_o(cmd_commit_mm)
   );
 
   // ---------------------------------------------------------------- storage
@@ -275,7 +388,7 @@ module trl_regfile
       .RESET_VALUE(1'b0)
   ) u_ctrl (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .commit_i  (commit && sel_is(pend_q.sel, RK_CTRL, 0, 0)),
       .data_i    (pend_q.data[0]),
       .q_o       (ctrl_q),
@@ -287,7 +400,7 @@ module trl_regfile
       .RESET_VALUE(BC_BITS'(ORBIT_LEN_RESET))
   ) u_orbit_len (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .commit_i  (commit && sel_is(pend_q.sel, RK_ORBIT_LEN, 0, 0)),
       .data_i    (pend_q.data[BC_BITS-1:0]),
       .q_o       (orbit_len_q),
@@ -299,7 +412,7 @@ module trl_regfile
       .RESET_VALUE('0)
   ) u_bcr_value (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .commit_i  (commit && sel_is(pend_q.sel, RK_BCR_VALUE, 0, 0)),
       .data_i    (pend_q.data[BC_BITS-1:0]),
       .q_o       (bcr_value_q),
@@ -311,7 +424,7 @@ module trl_regfile
       .RESET_VALUE(TRAIN_LEN_BITS'(TRAIN_LEN_RESET))
   ) u_train_len (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .commit_i  (commit && sel_is(pend_q.sel, RK_TRAIN_LEN, 0, 0)),
       .data_i    (pend_q.data[TRAIN_LEN_BITS-1:0]),
       .q_o       (train_len_q),
@@ -324,7 +437,7 @@ module trl_regfile
         .RESET_VALUE('0)
     ) u_reg (
         .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
+        .rst_ni    (rst_tmr_ni),
         .commit_i  (commit && sel_is(pend_q.sel, RK_TEST_PATTERN, 0, k)),
         .data_i    (pend_q.data[TP_BITS-1:0]),
         .q_o       (test_pattern_q[k]),
@@ -338,7 +451,7 @@ module trl_regfile
         .RESET_VALUE('0)
     ) u_align_delay (
         .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
+        .rst_ni    (rst_tmr_ni),
         .commit_i  (commit && sel_is(pend_q.sel, RK_ALIGN_DELAY, m, 0)),
         .data_i    (pend_q.data[ALIGN_BITS-1:0]),
         .q_o       (align_delay_q[m]),
@@ -350,7 +463,7 @@ module trl_regfile
         .RESET_VALUE('0)
     ) u_shift_in (
         .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
+        .rst_ni    (rst_tmr_ni),
         .commit_i  (commit && sel_is(pend_q.sel, RK_SHIFT_IN, m, 0)),
         .data_i    (pend_q.data[SHIFT_BITS-1:0]),
         .q_o       (shift_in_q[m]),
@@ -363,7 +476,7 @@ module trl_regfile
           .RESET_VALUE(CAL_RESET)
       ) u_cal (
           .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
+          .rst_ni    (rst_tmr_ni),
           .commit_i  (commit && sel_is(pend_q.sel, RK_CAL, m, c)),
           .data_i    (cal_wdata),
           .q_o       (cal_q[m][c]),
@@ -386,17 +499,60 @@ module trl_regfile
   assign cfg.pedestal         = pedestal;
   assign cfg.gain             = gain;
 
-  // ---------------------------------------------------------------- context access hook
-  // No context register exists yet; CTX_CMD, CTX_STATUS, STAGE_CRC and the windows decode as
-  // reserved. They will be forwarded here and answered by trl_ctx.
-  assign ctx.req_valid        = 1'b0;
-  assign ctx.req_write        = 1'b0;
-  assign ctx.req_addr         = '0;
-  assign ctx.req_wdata        = '0;
+  // ---------------------------------------------------------------- context reads
+  // A context read waits for trl_ctx's response (within CTX_RSP_MAX cycles) and answers the bus
+  // the cycle after. Should none come, the read is answered as reserved, so the bus never hangs.
+  typedef struct packed {
+    logic                     valid;
+    logic [CTX_AGE_BITS-1:0]  age;    // cycles since the request
+    logic [REG_ADDR_BITS-1:0] addr;
+  } ctx_rd_t;
+
+  localparam int unsigned CTX_RD_BITS = $bits(ctx_rd_t);
+
+  ctx_rd_t ctx_rd_q;
+  ctx_rd_t ctx_rd_d;
+  logic    ctx_rd_mm;
+  logic    ctx_rd_start;
+  logic    ctx_rsp_take;
+  logic    ctx_rsp_late;
+  logic    ctx_done;
+
+  assign ctx_rd_start = bus.req_valid && !bus.req_write && ctx_hit;
+  assign ctx_rsp_take = ctx_rd_q.valid && ctx.rsp_valid;
+  assign ctx_rsp_late = ctx_rd_q.valid && !ctx.rsp_valid
+      && (ctx_rd_q.age == CTX_AGE_BITS'(CTX_RSP_MAX));
+  assign ctx_done = ctx_rsp_take || ctx_rsp_late;
+  assign ctx_rd_refused = ctx_rsp_late || (ctx_rsp_take && !ctx.rsp_ok);
+  assign ctx_rd_err = ctx_rsp_take ? ctx.rsp_err : ERR_READ_RESERVED;
+  assign ctx_rd_addr = ctx_rd_q.addr;
+
+  always_comb begin
+    ctx_rd_d = ctx_rd_q;
+    if (ctx_rd_start) begin
+      ctx_rd_d = '{valid: 1'b1, age: CTX_AGE_BITS'(1), addr: bus.req_addr};
+    end else if (ctx_done) begin
+      ctx_rd_d = '0;
+    end else if (ctx_rd_q.valid) begin
+      ctx_rd_d.age = ctx_rd_q.age + CTX_AGE_BITS'(1);
+    end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH(CTX_RD_BITS)
+  ) u_ctx_rd (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (ctx_rd_d),
+      .q_o       (ctx_rd_q),
+      .mismatch_o(ctx_rd_mm)
+  );
 
   // ---------------------------------------------------------------- read pipeline
   // Cycle 0 decides and samples the health data, cycle 1 selects per module (CAL) and among the
-  // small registers, cycle 2 selects the module; the response is valid in cycle 3.
+  // small registers, cycle 2 selects the module; the response is valid in cycle 3. Context reads
+  // leave the pipeline and re-enter it at its last stage.
   typedef struct packed {
     logic                      write;
     reg_sel_t                  sel;
@@ -405,6 +561,7 @@ module trl_regfile
   } rd_stage_t;
 
   logic      [ RSP_STAGES-1:0]               stage_valid_q;
+  logic      [ RSP_STAGES-1:0]               stage_valid_d;
   logic                                      stage_valid_mm;
   rd_stage_t                                 stage_a_q;
   rd_stage_t                                 stage_b_q;
@@ -414,13 +571,19 @@ module trl_regfile
   logic      [   CAL_BITS-1:0]               cal_word;
   logic      [  DATA_BITS-1:0]               rdata_d;
 
+  assign stage_valid_d = {
+    stage_valid_q[RSP_STAGES-2] || ctx_done,
+    stage_valid_q[RSP_STAGES-3:0],
+    bus.req_valid && !ctx_rd_start
+  };
+
   trl_tmr_reg #(
       .WIDTH(RSP_STAGES)
   ) u_stage_valid (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
-      .d_i       ({stage_valid_q[RSP_STAGES-2:0], bus.req_valid}),
+      .d_i       (stage_valid_d),
       .q_o       (stage_valid_q),
       .mismatch_o(stage_valid_mm)
   );
@@ -480,7 +643,8 @@ module trl_regfile
         stage_b_d.data = DATA_BITS'(shift_in_q[stage_a_q.sel.mod_idx[MODULE_IDX_BITS-1:0]]);
       end
       RK_ERR_STATUS, RK_HEALTH: stage_b_d.data = stage_a_q.data;
-      default:                  stage_b_d.data = '0;  // reserved and CAL
+      RK_WDOG_LAST:             stage_b_d.data = stage_a_q.data;
+      default:                  stage_b_d.data = '0;  // reserved, CAL, context
     endcase
   end
 
@@ -514,6 +678,10 @@ module trl_regfile
       bus.rsp_ok    <= 1'b0;
       bus.rsp_err   <= '0;
       bus.rsp_rdata <= '0;
+    end else if (ctx_done) begin
+      bus.rsp_ok    <= !ctx_rd_refused;
+      bus.rsp_err   <= ctx_rd_refused ? ctx_rd_err : ERR_NONE;
+      bus.rsp_rdata <= ctx_rd_refused ? '0 : ctx.rsp_rdata;
     end else if (stage_valid_q[1]) begin
       bus.rsp_ok    <= stage_b_q.err == ERR_NONE;
       bus.rsp_err   <= stage_b_q.err;
@@ -539,36 +707,40 @@ module trl_regfile
       end
       misc_mm_q <= ctrl_mm || orbit_len_mm || bcr_value_mm || train_len_mm
           || (|test_pattern_mm) || err_code_mm || was_locked_mm || pend_mm
-          || stage_valid_mm;
+          || stage_valid_mm || ctx_rd_mm || cmd_commit_mm || i2c_mismatch_i;
       health.mismatch_regs <= (|module_mm_q) || misc_mm_q;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Context responses: no context register is forwarded yet. Timing: only lock and phase used.
+  // Timing: lock, phase and crossing start used. ERR_STATUS is read through rd_data.
   logic unused_inputs;
-  assign unused_inputs = ^{ctx.rsp_valid, ctx.rsp_ok, ctx.rsp_err, ctx.rsp_rdata,
-                           timing.xing_start, timing.xing_slot, timing.evt, health.err_status};
+  assign unused_inputs = ^{timing.xing_slot, timing.evt, timing.bc_zero_next, health.err_status};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  // Exactly one response per request, within 4 cycles (the master waits for it).
-  localparam int unsigned RSP_MAX = 4;
-  logic       outstanding_q;
-  logic [2:0] age_q;
+  // ---------------------------------------------------------------- bus
+  // Exactly one response per request, within REG_RSP_MAX cycles (the master waits for it); the
+  // non-context registers and every write answer after RSP_STAGES cycles.
+  localparam int unsigned AGE_BITS = $clog2(REG_RSP_MAX + 1);
+  logic                outstanding_q;
+  logic                outstanding_ctx_q;  // the outstanding request is a context read
+  logic [AGE_BITS-1:0] age_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      outstanding_q <= 1'b0;
-      age_q         <= '0;
+      outstanding_q     <= 1'b0;
+      outstanding_ctx_q <= 1'b0;
+      age_q             <= '0;
     end else if (bus.req_valid) begin
-      outstanding_q <= 1'b1;
-      age_q         <= 3'd1;
+      outstanding_q     <= 1'b1;
+      outstanding_ctx_q <= ctx_rd_start;
+      age_q             <= AGE_BITS'(1);
     end else if (bus.rsp_valid) begin
       outstanding_q <= 1'b0;
       age_q         <= '0;
     end else if (outstanding_q) begin
-      age_q <= age_q + 3'd1;
+      age_q <= age_q + AGE_BITS'(1);
     end
   end
 
@@ -579,13 +751,62 @@ module trl_regfile
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus.rsp_valid |-> outstanding_q);
   a_rsp_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      outstanding_q && !bus.rsp_valid |-> age_q < 3'(RSP_MAX));
+      outstanding_q && !bus.rsp_valid |-> age_q < AGE_BITS'(REG_RSP_MAX));
+  a_rsp_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q && !outstanding_ctx_q |-> bus.rsp_valid == (age_q == AGE_BITS'(RSP_STAGES)));
 
-  // A refused write loads nothing and clears nothing.
+  // ---------------------------------------------------------------- context access
+  a_ctx_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus.req_valid |-> ctx_hit == (req_sel.kind == RK_CTX));
+  a_ctx_accept_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx.wr_accept |-> ctx.req_valid && ctx.req_write && (ctx.wr_err == ERR_NONE));
+  a_ctx_rsp_has_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx.rsp_valid |-> ctx_rd_q.valid);
+  a_ctx_rsp_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctx_rsp_late);
+
+  // ---------------------------------------------------------------- writes
+  // An accepted write commits exactly once, at the end of the next phase 9 (that of the next
+  // crossing when accepted on phase 9), or on the next cycle before the lock. due_q counts down to
+  // the cycle of its commit, from the phase alone.
+  localparam int unsigned DUE_BITS = $clog2(CYCLES_PER_XING + 1);
+  logic [DUE_BITS-1:0] due_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+    end else if (wr_accept) begin
+      if (!locked) begin
+        due_q <= DUE_BITS'(1);
+      end else if (timing.phase == LAST_PHASE) begin
+        due_q <= DUE_BITS'(CYCLES_PER_XING);
+      end else begin
+        due_q <= DUE_BITS'(LAST_PHASE - timing.phase);
+      end
+    end else if (due_q != '0) begin
+      due_q <= due_q - DUE_BITS'(1);
+    end
+  end
+
+  a_commit_when_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit == (due_q == DUE_BITS'(1)));
+  a_ctx_commit_is_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx.wr_commit |-> commit && (pend_q.sel.kind == RK_CTX));
+
+  // An accepted write is never dropped: the entry is free when it is taken.
+  a_no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_accept |-> !pend_q.valid || commit);
+
+  // A refused write loads nothing, clears nothing and is not given to trl_ctx.
   a_refused_write_inert :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_refused && bus.req_write |-> !health.clr && (health.err_status_clr == '0)
-      && !(err_code_en && (err_code_d == '0)) && !(pend_en && pend_d.valid && !pend_q.valid));
+      && !(err_code_en && (err_code_d == '0)) && !(pend_en && pend_d.valid && !pend_q.valid)
+      && !ctx.wr_accept);
 
   // The same on the pending entry, from flop snapshots, so that the check does not depend on how
   // the simulator samples forced inputs.
@@ -602,12 +823,9 @@ module trl_regfile
   a_refused_write_keeps_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refused_q && !commit_q |-> (pend_q.valid == pend_prev_q.valid)
-      && (pend_q.sel == pend_prev_q.sel) && (pend_q.data == pend_prev_q.data));
+      && (pend_q.sel == pend_prev_q.sel) && (pend_q.addr == pend_prev_q.addr)
+      && (pend_q.data == pend_prev_q.data));
   a_refused_write_at_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refused_q && commit_q |-> !pend_q.valid);
-
-  // The pending write is never overwritten before it commits.
-  a_no_overwrite :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_accept |-> !pend_q.valid || commit);
 `endif
 endmodule

@@ -1,0 +1,864 @@
+// trl_i2c_target unit bench: an I2C controller BFM at the Fast-mode Plus limits (zero data hold,
+// minimum setup, tLOW and tHIGH at their minima, 50 ns spikes on both lines) and a register-bus
+// responder that refuses some addresses. Expected values come from the BFM's own bookkeeping.
+// Plusargs: +seed=<n> (1), +test=<name> (all), +spike_pct=<0..100> (30), +txns=<n> (60).
+module tb_i2c;
+  import trl_pkg::*;
+
+  // ---------------------------------------------------------------- Fast-mode Plus limits, ns
+  localparam realtime T_LOW = 500.0;
+  localparam realtime T_HIGH = 260.0;
+  localparam realtime T_SU_DAT = 50.0;
+  localparam realtime T_SU_STA = 260.0;
+  localparam realtime T_HD_STA = 260.0;
+  localparam realtime T_SU_STO = 260.0;
+  localparam realtime T_BUF = 500.0;
+  localparam realtime T_VD_MAX = 450.0;  // tVD;DAT and tVD;ACK
+  localparam realtime T_SPIKE = 50.0;
+  localparam realtime T_CLK = 2.5;
+  // spike windows inside a bit: low phase (after the zero-hold change, before the setup change)
+  // and high phase, each at least 100 ns from an edge
+  localparam realtime LOW_SPIKE_SCL = 150.0;
+  localparam realtime LOW_SPIKE_SDA = 250.0;
+  localparam realtime HIGH_SPIKE = 100.0;
+
+  localparam int unsigned WDOG_CYCLES = 1 << 20;
+  localparam int unsigned FILTER_SLACK = 40;  // cycles: synchronizer, filter and registers
+
+  // Register-file model: refused write regions, reserved read region.
+  localparam int unsigned RO_BASE = 32'hF000;  // writes refused READ_ONLY, reads allowed
+  localparam int unsigned RSV_BASE = 32'hE000;  // writes RESERVED_ADDR, reads READ_RESERVED
+  localparam int unsigned REGION_SIZE = 32'h1000;
+
+  typedef enum int {
+    CAT_ACK,       // ACK of an address, pointer or data byte 0..2
+    CAT_ACK_WORD,  // ACK of byte 3: after the register-bus write
+    CAT_RD_FIRST,  // bit 7 of byte 0 of a read word: after the register-bus read
+    CAT_RD,        // other read bits
+    CAT_RELEASE,   // release of SDA after a target slot
+    CAT_COUNT
+  } cat_e;
+
+  // ---------------------------------------------------------------- clock, lines, DUT
+  logic clk;
+  logic rst_n;
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;  // 400 MHz
+
+  logic scl_ctl = 1'b1;  // controller's open-drain outputs, 1 released
+  logic sda_ctl = 1'b1;
+  logic scl_spike = 1'b0;
+  logic sda_spike = 1'b0;
+  logic sda_oe;
+  logic scl_line;
+  logic sda_line;
+  logic [6:0] own_addr;
+  logic err_valid;
+  logic [7:0] err_code;
+  logic [REG_ADDR_BITS-1:0] err_addr;
+  logic wdog_trip;
+  logic mismatch;
+
+  assign scl_line = scl_ctl ^ scl_spike;
+  assign sda_line = (sda_ctl && !sda_oe) ^ sda_spike;
+
+  trl_reg_if bus ();
+
+  trl_i2c_target dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_tmr_ni  ({TMR_COPIES{rst_n}}),
+      .i2c_scl_i   (scl_line),
+      .i2c_sda_i   (sda_line),
+      .i2c_sda_oe_o(sda_oe),
+      .i2c_addr_i  (own_addr),
+      .bus         (bus),
+      .err_valid_o (err_valid),
+      .err_code_o  (err_code),
+      .err_addr_o  (err_addr),
+      .wdog_trip_o (wdog_trip),
+      .mismatch_o  (mismatch)
+  );
+
+  // ---------------------------------------------------------------- random numbers (xorshift64*)
+  longint unsigned rng_q;
+
+  function automatic int unsigned rnd(input int unsigned range);
+    rng_q ^= rng_q >> 12;
+    rng_q ^= rng_q << 25;
+    rng_q ^= rng_q >> 27;
+    return int'(((rng_q * 64'h2545F4914F6CDD1D) >> 32) % longint'(range));
+  endfunction
+
+  // ---------------------------------------------------------------- run state
+  int unsigned seed;
+  string test_name;
+  int unsigned spike_pct;
+  int unsigned num_txns;
+  int errors = 0;
+  int n_words_written = 0;
+  int n_words_refused = 0;
+  int n_words_read = 0;
+  int n_partial = 0;
+  int n_ignored = 0;
+  int n_spikes = 0;
+  int n_upsets = 0;
+  int n_mismatch = 0;
+  int n_reqs = 0;
+  int n_scl_edges_pin = 0;  // SCL transitions of the controller, spikes excluded
+  int n_scl_edges_seen = 0;  // filtered SCL edges inside the target
+  realtime tvd_max[CAT_COUNT];
+  realtime tvd_min[CAT_COUNT];
+  int tvd_n[CAT_COUNT];
+  int wdog_latency_min = 0;
+  int wdog_latency_max = 0;
+  bit wdog_window = 0;  // the watchdog may release SDA while SCL is high
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20)
+      $display("ERROR tb_i2c seed=%0d test=%s t=%0t: %s", seed, test_name, $time, msg);
+  endfunction
+
+  // ---------------------------------------------------------------- register-file model
+  int unsigned rf_mem [int];  // responder's store, written by accepted bus writes
+  int unsigned exp_mem[int];  // the BFM's expectation of it
+
+  function automatic int unsigned init_word(input int addr);
+    return (addr * 32'h9E3779B1) ^ 32'h5A5AA5A5;
+  endfunction
+
+  function automatic bit in_region(input int addr, input int unsigned base);
+    return addr >= int'(base) && addr < int'(base + REGION_SIZE);
+  endfunction
+
+  // Refusal code of a write, 0 accepted.
+  function automatic int write_code(input int addr);
+    if (addr % 4 != 0 || in_region(addr, RSV_BASE)) return int'(ERR_RESERVED_ADDR);
+    if (in_region(addr, RO_BASE)) return int'(ERR_READ_ONLY);
+    return 0;
+  endfunction
+
+  function automatic bit read_refused(input int addr);
+    return addr % 4 != 0 || in_region(addr, RSV_BASE);
+  endfunction
+
+  function automatic int unsigned exp_read(input int addr);
+    if (read_refused(addr)) return 0;
+    return exp_mem.exists(addr) ? exp_mem[addr] : init_word(addr);
+  endfunction
+
+  // ---------------------------------------------------------------- register-bus responder
+  typedef struct {
+    bit write;
+    int addr;
+    int unsigned data;
+  } bus_req_t;
+
+  bus_req_t exp_req_q[$];
+  int rsp_due = 0;  // cycles to the response, 0 none outstanding
+  bit rsp_ok_n;
+  int unsigned rsp_rdata_n;
+  int rsp_err_n;
+
+  always @(posedge clk) begin
+    bus.rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      bus.rsp_ok    <= 1'b0;
+      bus.rsp_err   <= '0;
+      bus.rsp_rdata <= '0;
+    end else begin
+      if (rsp_due > 0) begin
+        rsp_due--;
+        if (rsp_due == 0) begin
+          bus.rsp_valid <= 1'b1;
+          bus.rsp_ok    <= rsp_ok_n;
+          bus.rsp_err   <= 8'(rsp_err_n);
+          bus.rsp_rdata <= rsp_rdata_n;
+        end
+      end
+      if (bus.req_valid) begin
+        bus_req_t got;
+        bus_req_t exp;
+        int lat;
+        n_reqs++;
+        got = '{bus.req_write, int'(bus.req_addr), bus.req_wdata};
+        if (rsp_due > 0) fail("register-bus request while one is outstanding");
+        if (exp_req_q.size() == 0) begin
+          fail($sformatf("unexpected bus %s at %04h", got.write ? "write" : "read", got.addr));
+        end else begin
+          exp = exp_req_q.pop_front();
+          if (got.write != exp.write || got.addr != exp.addr || (exp.write && got.data != exp.data))
+            fail($sformatf(
+                 "bus request %0d %04h %08h, expected %0d %04h %08h",
+                 got.write,
+                 got.addr,
+                 got.data,
+                 exp.write,
+                 exp.addr,
+                 exp.data
+                 ));
+        end
+        if (got.write) begin
+          rsp_err_n   = write_code(got.addr);
+          rsp_ok_n    = rsp_err_n == 0;
+          rsp_rdata_n = 0;
+          if (rsp_ok_n) rf_mem[got.addr] = got.data;
+        end else begin
+          rsp_ok_n = !read_refused(got.addr);
+          rsp_err_n = rsp_ok_n ? 0 : int'(ERR_READ_RESERVED);
+          rsp_rdata_n = !rsp_ok_n ? 0 :
+              rf_mem.exists(got.addr) ? rf_mem[got.addr] : init_word(got.addr);
+        end
+        // latency 1..REG_RSP_MAX, the limit itself a quarter of the time
+        lat = (rnd(4) == 0) ? REG_RSP_MAX : 1 + rnd(REG_RSP_MAX);
+        if (lat == 1) begin
+          bus.rsp_valid <= 1'b1;
+          bus.rsp_ok    <= rsp_ok_n;
+          bus.rsp_err   <= 8'(rsp_err_n);
+          bus.rsp_rdata <= rsp_rdata_n;
+        end else begin
+          rsp_due = lat - 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- error report monitor
+  typedef struct {
+    int code;
+    int addr;
+    bit trip;
+  } err_rec_t;
+
+  err_rec_t exp_err_q[$];
+  longint cycle = 0;
+  longint wdog_from_cycle = -1;  // cycle of the last SCL edge before a provoked time-out
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && mismatch) n_mismatch++;
+    if (rst_n && dut.scl_edge) n_scl_edges_seen++;  // filter bookkeeping (white box)
+    if (rst_n && err_valid) begin
+      if (exp_err_q.size() == 0) begin
+        fail($sformatf(
+             "unexpected error report %02h at %04h trip %0d", err_code, err_addr, wdog_trip));
+      end else begin
+        err_rec_t e;
+        e = exp_err_q.pop_front();
+        if (int'(err_code) != e.code || int'(err_addr) != e.addr || wdog_trip != e.trip)
+          fail($sformatf(
+               "error report %02h at %04h trip %0d, expected %02h at %04h trip %0d",
+               err_code,
+               err_addr,
+               wdog_trip,
+               e.code,
+               e.addr,
+               e.trip
+               ));
+        if (e.trip && wdog_from_cycle >= 0) begin
+          int lat;
+          lat = int'(cycle - wdog_from_cycle);
+          if (wdog_latency_min == 0 || lat < wdog_latency_min) wdog_latency_min = lat;
+          if (lat > wdog_latency_max) wdog_latency_max = lat;
+          if (lat < int'(WDOG_CYCLES) || lat > int'(WDOG_CYCLES + FILTER_SLACK))
+            fail($sformatf(
+                 "watchdog tripped %0d cycles after the last SCL edge, bound %0d", lat, WDOG_CYCLES
+                 ));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- SDA monitor
+  bit drive_allowed = 0;  // the BFM is in a slot the target may drive
+  realtime oe_changed_at = 0;
+
+  always @(sda_oe) begin
+    oe_changed_at = $realtime;
+    if (rst_n && sda_oe && !drive_allowed) fail("target pulls SDA outside its slots");
+    if (rst_n && scl_ctl && !wdog_window) fail("target changes SDA while SCL is high");
+  end
+
+  always @(scl_ctl) if (rst_n) n_scl_edges_pin++;
+
+  function automatic void note_tvd(input cat_e cat, input realtime t);
+    if (tvd_n[cat] == 0 || t > tvd_max[cat]) tvd_max[cat] = t;
+    if (tvd_n[cat] == 0 || t < tvd_min[cat]) tvd_min[cat] = t;
+    tvd_n[cat]++;
+  endfunction
+
+  // ---------------------------------------------------------------- controller BFM
+  task automatic spike(input bit on_sda);
+    realtime phase_ofs;
+    phase_ofs = real'(rnd(2500)) / 1000.0;  // start phase against the core clock
+    #(phase_ofs);
+    if (on_sda) sda_spike = 1'b1;
+    else scl_spike = 1'b1;
+    #(T_SPIKE);
+    sda_spike = 1'b0;
+    scl_spike = 1'b0;
+    n_spikes++;
+    #(T_CLK - phase_ofs);
+  endtask
+
+  // Up to one core clock on top of a limit, so the edges walk over the sampling phase.
+  function automatic realtime jitter();
+    return real'(rnd(2500)) / 1000.0;
+  endfunction
+
+  function automatic bit spike_now();
+    return rnd(100) < spike_pct;
+  endfunction
+
+  // One SCL clock, entered and left with SCL high. The controller changes SDA at the fall (zero
+  // hold, to a random value) and sets the bit tSU;DAT before the rise. seen: SDA at the rise.
+  task automatic bit_slot(input bit value, input bit ctl_drives, input cat_e cat, output bit seen,
+                          input bit hold_low = 0);
+    realtime t_fall;
+    bit oe_at_fall;
+    oe_at_fall = sda_oe;
+    scl_ctl = 1'b0;
+    t_fall = $realtime;
+    drive_allowed = !ctl_drives;
+    sda_ctl = ctl_drives ? 1'(rnd(2)) : 1'b1;
+    if (hold_low) return;  // watchdog test: SCL stays low
+    #(LOW_SPIKE_SCL);
+    if (spike_now()) spike(1'b0);
+    else #(T_SPIKE + T_CLK);
+    #(LOW_SPIKE_SDA - LOW_SPIKE_SCL - T_SPIKE - T_CLK);
+    if (spike_now()) spike(1'b1);
+    else #(T_SPIKE + T_CLK);
+    #(T_LOW - T_SU_DAT - LOW_SPIKE_SDA - T_SPIKE - T_CLK + jitter());
+    sda_ctl = ctl_drives ? value : 1'b1;
+    #(T_SU_DAT);
+    scl_ctl = 1'b1;
+    seen = sda_line;
+    if (ctl_drives) begin
+      if (sda_oe) fail("target pulls SDA in a controller bit");
+      if (oe_at_fall && oe_changed_at > t_fall) note_tvd(CAT_RELEASE, oe_changed_at - t_fall);
+    end else if (oe_changed_at > t_fall) begin
+      note_tvd(cat, oe_changed_at - t_fall);
+      if (oe_changed_at - t_fall > T_VD_MAX)
+        fail($sformatf("target data valid %0.1f ns after the SCL fall", oe_changed_at - t_fall));
+    end
+    #(HIGH_SPIKE);
+    if (spike_now()) spike(rnd(2) == 1);
+    else #(T_SPIKE + T_CLK);
+    #(T_HIGH - HIGH_SPIKE - T_SPIKE - T_CLK + jitter());
+    if (sda_line != seen) fail("SDA changed while SCL was high");
+  endtask
+
+  task automatic start_cond();
+    sda_ctl = 1'b0;
+    #(T_HD_STA + jitter());
+  endtask
+
+  // From SCL high after an ACK slot.
+  task automatic rstart_cond();
+    scl_ctl = 1'b0;
+    drive_allowed = 0;
+    sda_ctl = 1'b1;
+    #(T_LOW + jitter());
+    scl_ctl = 1'b1;
+    #(T_SU_STA + jitter());
+    sda_ctl = 1'b0;
+    #(T_HD_STA + jitter());
+  endtask
+
+  // STOP, then the bus-free time, with a spike on each line while idle.
+  task automatic stop_cond();
+    scl_ctl = 1'b0;
+    drive_allowed = 0;
+    sda_ctl = 1'b0;
+    #(T_LOW + jitter());
+    scl_ctl = 1'b1;
+    #(T_SU_STO + jitter());
+    sda_ctl = 1'b1;
+    #(T_BUF / 4);
+    if (spike_now()) spike(1'b1);
+    else #(T_SPIKE + T_CLK);
+    if (spike_now()) spike(1'b0);
+    else #(T_SPIKE + T_CLK);
+    #(T_BUF * 3 / 4 - 2 * (T_SPIKE + T_CLK));
+  endtask
+
+  // Byte to the target; ack: the target pulled SDA in the ACK slot.
+  task automatic send_byte(input logic [7:0] b, output bit ack, input cat_e ack_cat = CAT_ACK);
+    bit seen;
+    for (int i = 7; i >= 0; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
+    bit_slot(1'b1, 1'b0, ack_cat, seen);
+    ack = !seen;
+  endtask
+
+  // Byte from the target, then the controller's ACK (1) or NACK (0).
+  task automatic recv_byte(output logic [7:0] b, input bit ack, input bit first_of_word);
+    bit seen;
+    for (int i = 7; i >= 0; i--) begin
+      bit_slot(1'b1, 1'b0, (i == 7 && first_of_word) ? CAT_RD_FIRST : CAT_RD, seen);
+      b[i] = seen;
+    end
+    bit_slot(!ack, 1'b1, CAT_ACK, seen);
+  endtask
+
+  // ---------------------------------------------------------------- transactions
+  int bfm_ptr = 0;  // the BFM's model of the pointer: address of the word in progress
+
+  // [addr W][ptr hi][ptr lo][data bytes]; ends with STOP, or with a repeated START when rstart
+  // (the caller continues with the address byte). upset_word: flip a held byte of that word.
+  task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart = 0,
+                           input int upset_word = -1);
+    bit ack;
+    logic [31:0] word;
+    int code;
+    start_cond();
+    send_byte({own_addr, 1'b0}, ack);
+    if (!ack) fail("own address (write) not ACKed");
+    send_byte(8'(ptr >> 8), ack);
+    if (!ack) fail("pointer high byte not ACKed");
+    send_byte(8'(ptr), ack);
+    if (!ack) fail("pointer low byte not ACKed");
+    bfm_ptr = ptr & 16'hFFFF;
+    for (int i = 0; i < data.size(); i++) begin
+      word[8*(i%4)+:8] = data[i];
+      if (i % 4 != 3) begin
+        send_byte(data[i], ack);
+        if (!ack) fail($sformatf("byte %0d of the word at %04h not ACKed", i % 4, bfm_ptr));
+        // datapath upset test: flip a held byte after byte 1 of the chosen word
+        if (i / 4 == upset_word && i % 4 == 1) begin
+          int lane;
+          int bit_idx;
+          lane = rnd(2);
+          bit_idx = rnd(8);
+          dut.held_q[lane][bit_idx] = ~dut.held_q[lane][bit_idx];
+          n_upsets++;
+        end
+      end else begin
+        code = write_code(bfm_ptr);
+        if (i / 4 != upset_word) exp_req_q.push_back('{1'b1, bfm_ptr, word});
+        send_byte(data[i], ack, CAT_ACK_WORD);
+        if (i / 4 == upset_word) begin
+          if (ack) fail($sformatf("word at %04h with an upset held byte ACKed", bfm_ptr));
+        end else if (ack != (code == 0)) begin
+          fail($sformatf(
+               "word at %04h: ACK %0d, expected %0d (code %02h)", bfm_ptr, ack, code == 0, code));
+        end
+        if (code == 0 && i / 4 != upset_word) begin
+          exp_mem[bfm_ptr] = word;
+          n_words_written++;
+        end else begin
+          n_words_refused++;
+        end
+        bfm_ptr = (bfm_ptr + 4) & 16'hFFFF;
+      end
+    end
+    if (data.size() % 4 != 0) begin
+      exp_err_q.push_back('{rstart ? int'(ERR_PARTIAL_RSTART) : int'(ERR_PARTIAL_STOP), bfm_ptr,
+                          1'b0});
+      n_partial++;
+    end
+    if (rstart) rstart_cond();
+    else stop_cond();
+  endtask
+
+  // [addr R] and n bytes from the pointer, the last one NACKed, then STOP. after_rstart: the
+  // START was the caller's repeated START.
+  task automatic read_txn(input int n, input bit after_rstart = 0);
+    bit ack;
+    logic [7:0] b;
+    int unsigned word;
+    if (!after_rstart) start_cond();
+    send_byte({own_addr, 1'b1}, ack);
+    if (!ack) fail("own address (read) not ACKed");
+    word = 0;
+    for (int i = 0; i < n; i++) begin
+      if (i % 4 == 0) begin
+        exp_req_q.push_back('{1'b0, bfm_ptr, 0});
+        word = exp_read(bfm_ptr);
+      end
+      recv_byte(b, i != n - 1, i % 4 == 0);
+      if (b != 8'(word >> (8 * (i % 4))))
+        fail($sformatf(
+             "read byte %0d of the word at %04h: %02h, expected %02h",
+             i % 4,
+             bfm_ptr,
+             b,
+             8'(word >> (8 * (i % 4)))
+             ));
+      if (i % 4 == 3) begin
+        bfm_ptr = (bfm_ptr + 4) & 16'hFFFF;
+        n_words_read++;
+      end
+    end
+    stop_cond();
+  endtask
+
+  // [addr W][ptr hi][ptr lo] and a repeated START: the caller reads next.
+  task automatic point_rstart(input int ptr);
+    logic [7:0] none[$];
+    write_txn(ptr, none, 1);
+  endtask
+
+  // [addr W][ptr hi] STOP: the pointer is loaded only with its low byte, so it stays.
+  task automatic ptr_hi_only_txn();
+    bit ack;
+    start_cond();
+    send_byte({own_addr, 1'b0}, ack);
+    if (!ack) fail("own address (write) not ACKed");
+    send_byte(8'(rnd(256)), ack);
+    if (!ack) fail("pointer high byte not ACKed");
+    stop_cond();
+  endtask
+
+  // A transfer to another address: the target stays silent (no ACK, no request).
+  task automatic other_txn(input logic [6:0] addr, input bit rd, input int n);
+    bit ack;
+    bit seen;
+    start_cond();
+    send_byte({addr, rd}, ack);
+    if (ack) fail($sformatf("address %02h ACKed (own %02h)", addr, own_addr));
+    drive_allowed = 0;
+    for (int i = 0; i < n; i++) begin
+      for (int j = 0; j < 9; j++) bit_slot(1'(rnd(2)), 1'b1, CAT_ACK, seen);
+    end
+    n_ignored++;
+    stop_cond();
+  endtask
+
+  function automatic logic [6:0] other_addr();
+    logic [6:0] a;
+    do a = 7'(rnd(128)); while (a == own_addr || a == '0);  // own_addr is never 0 here
+    return a;
+  endfunction
+
+  task automatic random_data(output logic [7:0] data[$], input int n);
+    data = {};
+    for (int i = 0; i < n; i++) data.push_back(8'(rnd(256)));
+  endtask
+
+  function automatic int pick_ptr();
+    int r;
+    r = rnd(100);
+    if (r < 70) return 4 * rnd(64);  // ordinary registers
+    if (r < 80) return RO_BASE + 4 * rnd(16);
+    if (r < 88) return RSV_BASE + 4 * rnd(16);
+    if (r < 94) return 4 * rnd(64) + 1 + rnd(3);  // unaligned
+    return 16'hFFF8;  // the pointer wraps past 0xFFFF
+  endfunction
+
+  // Every expected request and error report happened.
+  task automatic settle(input string what);
+    #(100 * T_CLK);
+    if (exp_req_q.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d expected bus requests missing, first %0d %04h",
+           what,
+           exp_req_q.size(),
+           exp_req_q[0].write,
+           exp_req_q[0].addr
+           ));
+      exp_req_q = {};
+    end
+    if (exp_err_q.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d expected error reports missing, first %02h at %04h",
+           what,
+           exp_err_q.size(),
+           exp_err_q[0].code,
+           exp_err_q[0].addr
+           ));
+      exp_err_q = {};
+    end
+  endtask
+
+  // ---------------------------------------------------------------- tests
+  task automatic test_basic();
+    logic [7:0] data[$];
+    int p;
+    // one word, read back through a repeated START
+    p = 4 * rnd(64);
+    random_data(data, 4);
+    write_txn(p, data);
+    settle("basic write");
+    point_rstart(p);
+    read_txn(4, 1);
+    settle("basic read");
+    // three words; a read without a pointer continues after them (auto-increment)
+    p = 4 * rnd(60);
+    random_data(data, 12);
+    write_txn(p, data);
+    read_txn(4);
+    // the words from a fresh pointer, and a further read continuing after them
+    point_rstart(p);
+    read_txn(8, 1);
+    read_txn(6);
+    read_txn(4);  // the last read stopped in a word: it starts again at that word
+    settle("basic auto-increment");
+    // the address byte alone, and the pointer's high byte alone, leave the pointer
+    start_cond();
+    begin
+      bit ack;
+      send_byte({own_addr, 1'b0}, ack);
+      if (!ack) fail("own address (write) not ACKed");
+    end
+    stop_cond();
+    ptr_hi_only_txn();
+    read_txn(4);
+    settle("basic pointer kept");
+  endtask
+
+  task automatic test_refuse();
+    logic [7:0] data[$];
+    random_data(data, 8);
+    write_txn(RO_BASE + 4 * rnd(16), data);  // both words NACKed on byte 3
+    write_txn(RSV_BASE + 4 * rnd(16), data);
+    write_txn(4 * rnd(60) + 2, data);  // unaligned: reserved
+    settle("refused writes");
+    point_rstart(RO_BASE);
+    read_txn(8, 1);  // read-only region reads
+    point_rstart(RSV_BASE + 8);
+    read_txn(8, 1);  // reserved reads return 0
+    point_rstart(4 * rnd(60) + 3);
+    read_txn(4, 1);
+    settle("refused reads");
+  endtask
+
+  task automatic test_address();
+    logic [7:0] data[$];
+    random_data(data, 4);
+    other_txn(other_addr(), 0, 4);
+    other_txn(other_addr(), 1, 3);
+    other_txn(7'h00, 0, 4);  // general call
+    other_txn(7'h00, 1, 2);
+    settle("other addresses");
+    // strap 0: the general call is still not answered (the strap is static; changed while idle)
+    begin
+      logic [6:0] strap;
+      strap = own_addr;
+      own_addr = '0;
+      other_txn(7'h00, 0, 2);
+      other_txn(7'h00, 1, 1);
+      own_addr = strap;
+    end
+    settle("general call, strap 0");
+    write_txn(4 * rnd(64), data);
+    point_rstart(bfm_ptr - 4);
+    read_txn(4, 1);
+    settle("after other addresses");
+  endtask
+
+  task automatic test_partial();
+    logic [7:0] data[$];
+    int p;
+    for (int n = 1; n <= 3; n++) begin
+      p = 4 * rnd(60);
+      random_data(data, n);
+      write_txn(p, data);  // PARTIAL_STOP at p, no request
+      read_txn(4);  // the pointer stayed at the word: its old value
+      random_data(data, 4 + n);
+      write_txn(p, data, 1);  // one word, then PARTIAL_RSTART at p + 4
+      read_txn(4, 1);  // the pointer stayed at p + 4
+      settle($sformatf("partial %0d", n));
+    end
+  endtask
+
+  task automatic test_upset();
+    logic [7:0] data[$];
+    int p;
+    int flips;
+    // a held byte of the word being assembled: the word is refused, no request
+    p = 4 * rnd(60);
+    random_data(data, 8);
+    write_txn(p, data, 0, 0);
+    point_rstart(p);
+    read_txn(8, 1);
+    settle("held byte upset");
+    // one copy of triplicated state, flipped every few microseconds during traffic
+    flips = 0;
+    fork
+      begin
+        for (int k = 0; k < 3; k++) begin
+          p = 4 * rnd(60);
+          random_data(data, 8);
+          write_txn(p, data);
+          point_rstart(p);
+          read_txn(8, 1);
+        end
+      end
+      begin
+        repeat (60) begin
+          int unsigned c;
+          int unsigned b;
+          #(1000.0 + real'(rnd(4000)));
+          @(negedge clk);
+          c = rnd(TMR_COPIES);
+          case (rnd(
+              5
+          ))
+            0: begin
+              b = rnd($bits(dut.u_ctl.copy_q[0]));
+              dut.u_ctl.copy_q[c][b] = ~dut.u_ctl.copy_q[c][b];
+            end
+            1: begin
+              b = rnd($bits(dut.u_wdog.copy_q[0]));
+              dut.u_wdog.copy_q[c][b] = ~dut.u_wdog.copy_q[c][b];
+            end
+            2: begin
+              b = rnd($bits(dut.u_err.copy_q[0]));
+              dut.u_err.copy_q[c][b] = ~dut.u_err.copy_q[c][b];
+            end
+            3: begin
+              b = rnd($bits(dut.u_scl.u_filt.copy_q[0]));
+              dut.u_scl.u_filt.copy_q[c][b] = ~dut.u_scl.u_filt.copy_q[c][b];
+            end
+            default: begin
+              b = rnd($bits(dut.u_sda.u_filt.copy_q[0]));
+              dut.u_sda.u_filt.copy_q[c][b] = ~dut.u_sda.u_filt.copy_q[c][b];
+            end
+          endcase
+          flips++;
+        end
+      end
+    join
+    n_upsets += flips;
+    settle("TMR upsets");
+  endtask
+
+  task automatic test_watchdog();
+    logic [7:0] data[$];
+    bit ack;
+    bit seen;
+    int p;
+    // SCL held low in the ACK slot of the pointer's high byte, SDA pulled by the target
+    p = 4 * rnd(64);
+    start_cond();
+    send_byte({own_addr, 1'b0}, ack);
+    for (int i = 7; i >= 0; i--) bit_slot(p[8+i], 1'b1, CAT_ACK, seen);
+    exp_err_q.push_back('{int'(ERR_I2C_TIMEOUT), bfm_ptr, 1'b1});
+    bit_slot(1'b1, 1'b0, CAT_ACK, seen, 1);
+    wdog_from_cycle = cycle;
+    #(100 * T_CLK);
+    if (!sda_oe) fail("target does not ACK the pointer byte");
+    #((WDOG_CYCLES + 2 * FILTER_SLACK) * T_CLK);
+    if (sda_oe) fail("watchdog did not release SDA");
+    if (exp_err_q.size() != 0) fail("no I2C_TIMEOUT report with SCL held low");
+    exp_err_q = {};
+    scl_ctl   = 1'b1;
+    #(T_HIGH);
+    stop_cond();
+    settle("watchdog, SCL low");
+    // SCL held high after two data bytes: time-out, no partial-word report at the STOP
+    p = 4 * rnd(60);
+    random_data(data, 2);
+    start_cond();
+    send_byte({own_addr, 1'b0}, ack);
+    send_byte(8'(p >> 8), ack);
+    send_byte(8'(p), ack);
+    send_byte(data[0], ack);
+    send_byte(data[1], ack);
+    // the last SCL edge was the rise of the ACK slot; the target still pulls SDA
+    wdog_from_cycle = cycle - longint'(T_HIGH / T_CLK);
+    bfm_ptr = p;
+    exp_err_q.push_back('{int'(ERR_I2C_TIMEOUT), p, 1'b1});
+    wdog_window = 1;
+    #((WDOG_CYCLES + 2 * FILTER_SLACK) * T_CLK);
+    wdog_window = 0;
+    if (sda_oe) fail("watchdog did not release SDA");
+    if (exp_err_q.size() != 0) fail("no I2C_TIMEOUT report with SCL held high");
+    exp_err_q = {};
+    stop_cond();
+    settle("watchdog, SCL high");
+    wdog_from_cycle = -1;
+    // the target works afterwards; the pointer is still p (the lost word was not written)
+    random_data(data, 4);
+    write_txn(p, data);
+    point_rstart(p);
+    read_txn(4, 1);
+    settle("after the watchdog");
+  endtask
+
+  task automatic test_random();
+    logic [7:0] data[$];
+    int kind;
+    bit rstart;
+    for (int t = 0; t < int'(num_txns); t++) begin
+      kind = rnd(10);
+      if (kind < 4) begin
+        // whole words, sometimes a partial word; a repeated START continues as a read
+        random_data(data, 4 * rnd(4) + ((rnd(4) == 0) ? 1 + rnd(3) : 0));
+        rstart = rnd(3) == 0;
+        write_txn(pick_ptr(), data, rstart);
+        if (rstart) read_txn(1 + rnd(8), 1);
+      end else if (kind < 7) begin
+        point_rstart(pick_ptr());
+        read_txn(1 + rnd(12), 1);
+      end else if (kind < 9) begin
+        read_txn(1 + rnd(9));
+      end else begin
+        other_txn((rnd(3) == 0) ? 7'h00 : other_addr(), rnd(2) == 1, rnd(3));
+      end
+      settle("random");
+    end
+  endtask
+
+  // ---------------------------------------------------------------- main
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("spike_pct=%d", spike_pct)) spike_pct = 30;
+    if (!$value$plusargs("txns=%d", num_txns)) num_txns = 60;
+    rng_q = 64'h9E3779B97F4A7C15 * (longint'(seed) + 1);
+    do own_addr = 7'(rnd(128)); while (own_addr == '0);
+    for (int c = 0; c < CAT_COUNT; c++) tvd_n[c] = 0;
+    rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+    #(T_BUF);
+
+    if (test_name == "all" || test_name == "basic") test_basic();
+    if (test_name == "all" || test_name == "refuse") test_refuse();
+    if (test_name == "all" || test_name == "address") test_address();
+    if (test_name == "all" || test_name == "partial") test_partial();
+    if (test_name == "all" || test_name == "random") test_random();
+    if (test_name == "all" || test_name == "spikes") begin
+      spike_pct = 100;
+      test_basic();
+      test_partial();
+      test_random();
+      spike_pct = 30;
+    end
+    if (test_name == "all" || test_name == "upset") test_upset();
+    if (test_name == "all" || test_name == "watchdog") test_watchdog();
+
+    // the responder's store equals the BFM's expectation
+    foreach (exp_mem[a]) begin
+      if (!rf_mem.exists(a) || rf_mem[a] != exp_mem[a])
+        fail($sformatf(
+             "register %04h: %08h, expected %08h", a, rf_mem.exists(a) ? rf_mem[a] : 0, exp_mem[a]
+             ));
+    end
+    foreach (rf_mem[a]) if (!exp_mem.exists(a)) fail($sformatf("register %04h written", a));
+    if (n_upsets == 0 && n_mismatch != 0) fail($sformatf("%0d mismatch cycles", n_mismatch));
+    if (n_upsets != 0 && n_mismatch < n_upsets)
+      fail($sformatf("%0d mismatch cycles for %0d upsets", n_mismatch, n_upsets));
+    if (n_scl_edges_seen != n_scl_edges_pin)
+      fail($sformatf(
+           "filter passed %0d SCL edges, the controller made %0d", n_scl_edges_seen, n_scl_edges_pin
+           ));
+
+    $display(
+        "tb_i2c timing (ns, min/max over n): ACK %0.1f/%0.1f n=%0d, ACK byte 3 %0.1f/%0.1f n=%0d, read bit 7 of byte 0 %0.1f/%0.1f n=%0d, read bit %0.1f/%0.1f n=%0d, release %0.1f/%0.1f n=%0d; watchdog %0d..%0d cycles",
+        tvd_min[CAT_ACK], tvd_max[CAT_ACK], tvd_n[CAT_ACK], tvd_min[CAT_ACK_WORD],
+        tvd_max[CAT_ACK_WORD], tvd_n[CAT_ACK_WORD], tvd_min[CAT_RD_FIRST], tvd_max[CAT_RD_FIRST],
+        tvd_n[CAT_RD_FIRST], tvd_min[CAT_RD], tvd_max[CAT_RD], tvd_n[CAT_RD], tvd_min[CAT_RELEASE],
+        tvd_max[CAT_RELEASE], tvd_n[CAT_RELEASE], wdog_latency_min, wdog_latency_max);
+    $display(
+        "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d ignored=%0d requests=%0d spikes=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
+        seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial,
+        n_ignored, n_reqs, n_spikes, n_upsets, n_mismatch, n_scl_edges_pin, errors,
+        (errors == 0) ? "PASS" : "FAIL");
+    if (errors != 0) $fatal(1, "tb_i2c: %0d errors", errors);
+    $finish;
+  end
+endmodule

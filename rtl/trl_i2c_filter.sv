@@ -1,0 +1,95 @@
+// I2C line conditioning: the synchronizer wrapper, an optional sample delay and a spike filter
+// that takes a new level only after SPIKE_SAMPLES consecutive samples of it.
+module trl_i2c_filter
+  import trl_pkg::*;
+#(
+    parameter int unsigned DELAY         = 0,  // samples of delay before the filter
+    parameter int unsigned SPIKE_SAMPLES = 24
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  tmr_rst_t rst_tmr_ni,  // one per TMR copy
+    input  logic     line_i,      // asynchronous, idle high
+    output logic     level_o,     // filtered level (voted)
+    output logic     edge_o,      // level_o toggles at the end of this cycle
+    output logic     mismatch_o
+);
+  localparam int unsigned FILT_CNT_BITS = $clog2(SPIKE_SAMPLES);
+  localparam logic [FILT_CNT_BITS-1:0] LAST_COUNT = FILT_CNT_BITS'(SPIKE_SAMPLES - 1);
+
+  // count: consecutive samples so far that differ from level.
+  typedef struct packed {
+    logic                     level;
+    logic [FILT_CNT_BITS-1:0] count;
+  } filt_t;
+
+  logic  synced;
+  logic  delayed;
+  logic  differs;
+  filt_t filt_q;
+  filt_t filt_d;
+
+  trl_sync2 #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (line_i),
+      .q_o   (synced)
+  );
+
+  // The synchronizer and the delay line are single copies: an upset there is a one-sample spike,
+  // which the filter drops.
+  if (DELAY == 0) begin : g_no_delay
+    assign delayed = synced;
+  end else begin : g_delay
+    logic [DELAY-1:0] delay_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        delay_q <= '1;
+      end else begin
+        delay_q <= DELAY'({delay_q, synced});
+      end
+    end
+    assign delayed = delay_q[DELAY-1];
+  end
+
+  assign differs = delayed != filt_q.level;
+  assign edge_o  = differs && (filt_q.count == LAST_COUNT);
+
+  always_comb begin
+    filt_d = filt_q;
+    if (!differs || edge_o) begin
+      filt_d.count = '0;
+    end else begin
+      filt_d.count = filt_q.count + FILT_CNT_BITS'(1);
+    end
+    if (edge_o) begin
+      filt_d.level = delayed;
+    end
+  end
+
+  // Level and count triplicated: a single upset must neither fake an edge nor move a real one.
+  trl_tmr_reg #(
+      .WIDTH      ($bits(filt_t)),
+      .RESET_VALUE({1'b1, FILT_CNT_BITS'(0)})
+  ) u_filt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (filt_d),
+      .q_o       (filt_q),
+      .mismatch_o(mismatch_o)
+  );
+
+  assign level_o = filt_q.level;
+
+`ifndef SYNTHESIS
+  // Every filtered level lasts at least SPIKE_SAMPLES cycles.
+  a_level_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      edge_o |=> !edge_o [* (SPIKE_SAMPLES - 1)]);
+`endif
+endmodule

@@ -1,0 +1,500 @@
+// I2C target of the slow-control port (Fast-mode Plus, oversampled at the core clock): START,
+// repeated START and STOP, a 16-bit byte pointer, 32-bit words written and read whole over the
+// register bus, partial-word refusals and the bus watchdog. SCL is never stretched.
+module trl_i2c_target
+  import trl_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  tmr_rst_t                             rst_tmr_ni,    // one per TMR copy
+    input  logic                                 i2c_scl_i,
+    input  logic                                 i2c_sda_i,
+    output logic                                 i2c_sda_oe_o,  // 1 pulls SDA low
+    input  logic             [              6:0] i2c_addr_i,    // static strap
+           trl_reg_if.master                     bus,
+    output logic                                 err_valid_o,   // error report, one cycle
+    output logic             [              7:0] err_code_o,    // PARTIAL_*, I2C_TIMEOUT
+    output logic             [REG_ADDR_BITS-1:0] err_addr_o,    // word in progress
+    output logic                                 wdog_trip_o,   // with err_valid_o: WDOG_I2C
+    output logic                                 mismatch_o     // voter mismatch, word upset
+);
+  localparam int unsigned SPIKE_SAMPLES = 24;  // 60 ns; a 50 ns spike is at most 21 samples
+  localparam int unsigned SDA_DELAY = 4;  // SDA seen 10 ns behind SCL: a zero-hold change is data
+  localparam int unsigned BYTE_BITS = 8;
+  localparam int unsigned BIT_CNT_BITS = $clog2(BYTE_BITS + 1);
+  localparam logic [BIT_CNT_BITS-1:0] LAST_BIT = BIT_CNT_BITS'(BYTE_BITS);
+  localparam int unsigned WORD_BYTES = DATA_BITS / BYTE_BITS;
+  localparam int unsigned LANE_IDX_BITS = $clog2(WORD_BYTES);
+  localparam logic [LANE_IDX_BITS-1:0] LAST_LANE = LANE_IDX_BITS'(WORD_BYTES - 1);
+  localparam int unsigned HELD_BYTES = WORD_BYTES - 1;  // bytes 0..2, held until byte 3
+  localparam logic [REG_ADDR_BITS-1:0] WORD_STEP = REG_ADDR_BITS'(WORD_BYTES);
+  localparam logic [6:0] GENERAL_CALL = '0;
+  // Watchdog: 2^20 cycles (2.62 ms) without an SCL edge inside a transfer.
+  localparam int unsigned WDOG_BITS = 20;
+  localparam logic [WDOG_BITS-1:0] WDOG_LIMIT = '1;
+  // A request is issued on an SCL fall, where the watchdog count restarts; no response by this
+  // count (REG_RSP_MAX cycles after the request) is taken as a refusal. The filter keeps the next
+  // SCL edge SPIKE_SAMPLES cycles away, so the wait always ends first.
+  localparam logic [WDOG_BITS-1:0] RSP_LIMIT = WDOG_BITS'(REG_RSP_MAX + 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,    // no transfer: wait for START
+    ST_RX,      // receiving a byte
+    ST_RX_ACK,  // ACK slot of a received byte
+    ST_TX,      // sending a byte of a read
+    ST_TX_ACK,  // the controller's ACK slot of a read byte
+    ST_HOLD,    // own transfer ended by a NACK: wait for STOP or START
+    ST_IGNORE   // another target is addressed
+  } state_e;
+
+  typedef enum logic [1:0] {
+    BK_ADDR,
+    BK_PTR_HI,
+    BK_PTR_LO,
+    BK_DATA
+  } byte_kind_e;
+
+  // Control state, triplicated. ptr is the byte address of the word in progress; lane its byte.
+  typedef struct packed {
+    state_e                   state;
+    byte_kind_e               kind;      // the byte being received
+    logic                     read;      // R/W bit of the last address byte
+    logic [BIT_CNT_BITS-1:0]  bits;      // SCL rises in this byte
+    logic [LANE_IDX_BITS-1:0] lane;
+    logic [REG_ADDR_BITS-1:0] ptr;
+    logic                     acked;     // the controller ACKed the read byte
+    logic                     req;       // register-bus request in this cycle
+    logic                     wait_rsp;  // request outstanding
+    logic                     drive;     // pull SDA low (i2c_sda_oe_o one cycle later)
+  } ctl_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     trip;
+    logic [7:0]               code;
+    logic [REG_ADDR_BITS-1:0] addr;
+  } err_t;
+
+  logic                                 scl;
+  logic                                 scl_edge;
+  logic                                 sda;
+  logic                                 sda_edge;
+  logic                                 scl_rise;
+  logic                                 scl_fall;
+  logic                                 start_cond;
+  logic                                 stop_cond;
+  ctl_t                                 ctl_q;
+  ctl_t                                 ctl_d;
+  logic [ WDOG_BITS-1:0]                wdog_q;
+  logic [ WDOG_BITS-1:0]                wdog_d;
+  err_t                                 err_q;
+  err_t                                 err_d;
+  logic                                 own;  // inside a transfer the watchdog guards
+  logic                                 trip;
+  logic                                 rsp_now;
+  logic                                 rsp_lost;
+  logic                                 rsp_ok;
+  logic                                 partial;
+  logic                                 byte_ok;
+  logic [HELD_BYTES-1:0]                held_ok;
+  logic                                 addr_match;
+  logic [ BYTE_BITS-1:0]                shift_q;
+  logic                                 par_q;  // parity of the bits as sampled
+  logic [HELD_BYTES-1:0][BYTE_BITS-1:0] held_q;
+  logic [HELD_BYTES-1:0]                held_par_q;
+  logic [ DATA_BITS-1:0]                snap_q;
+  logic [ DATA_BITS-1:0]                snap_d;
+  logic                                 sda_oe_q;
+  logic                                 shift_en;
+  logic                                 par_clr;
+  logic [HELD_BYTES-1:0]                held_en;
+  logic                                 snap_en;
+  logic                                 data_err;
+  logic                                 mismatch_q;
+  logic                                 mm_scl;
+  logic                                 mm_sda;
+  logic                                 mm_ctl;
+  logic                                 mm_wdog;
+  logic                                 mm_err;
+
+  // Read bit of the snapshot: byte lane, most significant bit first.
+  function automatic logic tx_bit(input logic [DATA_BITS-1:0] word,
+                                  input logic [LANE_IDX_BITS-1:0] lane,
+                                  input logic [BIT_CNT_BITS-1:0] bit_idx);
+    logic [BYTE_BITS-1:0] byte_val;
+    byte_val = word[BYTE_BITS*lane+:BYTE_BITS];
+    return byte_val[(BYTE_BITS-1)-int'(bit_idx)];
+  endfunction
+
+  function automatic byte_kind_e next_kind(input byte_kind_e kind);
+    case (kind)
+      BK_ADDR:   return BK_PTR_HI;
+      BK_PTR_HI: return BK_PTR_LO;
+      default:   return BK_DATA;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------- lines
+  trl_i2c_filter #(
+      .DELAY        (0),
+      .SPIKE_SAMPLES(SPIKE_SAMPLES)
+  ) u_scl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_tmr_ni(rst_tmr_ni),
+      .line_i    (i2c_scl_i),
+      .level_o   (scl),
+      .edge_o    (scl_edge),
+      .mismatch_o(mm_scl)
+  );
+
+  trl_i2c_filter #(
+      .DELAY        (SDA_DELAY),
+      .SPIKE_SAMPLES(SPIKE_SAMPLES)
+  ) u_sda (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_tmr_ni(rst_tmr_ni),
+      .line_i    (i2c_sda_i),
+      .level_o   (sda),
+      .edge_o    (sda_edge),
+      .mismatch_o(mm_sda)
+  );
+
+  // Levels before the edge decide: an SDA edge with SCL high is START or STOP.
+  assign scl_rise = scl_edge && !scl;
+  assign scl_fall = scl_edge && scl;
+  assign start_cond = sda_edge && sda && scl;
+  assign stop_cond = sda_edge && !sda && scl;
+
+  // ---------------------------------------------------------------- checks of the datapath
+  // Shift register, held bytes and snapshot are single copies. Each received byte keeps the
+  // parity of its bits as sampled, so an upset in the shift register, a held byte or a parity
+  // flop is found before the word is written: the word is refused (NACK) and no request goes out.
+  // An upset in the read snapshot flips one bit of one word sent; nothing is written.
+  assign byte_ok = (^shift_q) == par_q;
+  for (genvar l = 0; l < HELD_BYTES; l++) begin : g_held_ok
+    assign held_ok[l] = (^held_q[l]) == held_par_q[l];
+  end
+  assign addr_match = byte_ok && (shift_q[BYTE_BITS-1:1] == i2c_addr_i)
+      && (shift_q[BYTE_BITS-1:1] != GENERAL_CALL);
+
+  assign own = (ctl_q.state != ST_IDLE) && (ctl_q.state != ST_IGNORE);
+  assign trip = own && (wdog_q == WDOG_LIMIT);
+  assign rsp_now = ctl_q.wait_rsp && !ctl_q.req && bus.rsp_valid;
+  assign rsp_lost = ctl_q.wait_rsp && !ctl_q.req && !bus.rsp_valid && (wdog_q >= RSP_LIMIT);
+  assign rsp_ok = rsp_now && bus.rsp_ok;
+  // A write holds 1..3 bytes of a word.
+  assign partial = !ctl_q.read && (ctl_q.kind == BK_DATA) && (ctl_q.lane != '0)
+      && ((ctl_q.state == ST_RX) || (ctl_q.state == ST_RX_ACK));
+
+  // ---------------------------------------------------------------- target FSM
+  always_comb begin
+    ctl_d    = ctl_q;
+    ctl_d.req = 1'b0;
+    err_d    = '0;
+    wdog_d   = (!own || scl_edge || start_cond) ? '0 : wdog_q + WDOG_BITS'(1);
+    shift_en = 1'b0;
+    par_clr  = 1'b0;
+    held_en  = '0;
+    snap_en  = 1'b0;
+    snap_d   = '0;
+    data_err = 1'b0;
+
+    if (trip) begin
+      // Release SDA and drop the transfer; a partial word is discarded without its own code.
+      ctl_d.state    = ST_IDLE;
+      ctl_d.kind     = BK_ADDR;
+      ctl_d.read     = 1'b0;
+      ctl_d.bits     = '0;
+      ctl_d.lane     = '0;
+      ctl_d.wait_rsp = 1'b0;
+      ctl_d.drive    = 1'b0;
+      err_d          = '{valid: 1'b1, trip: 1'b1, code: ERR_I2C_TIMEOUT, addr: ctl_q.ptr};
+    end else if (ctl_q.wait_rsp) begin
+      if (rsp_now || rsp_lost) begin
+        ctl_d.wait_rsp = 1'b0;
+        if (ctl_q.read) begin
+          // A refused read returns 0.
+          snap_en     = 1'b1;
+          snap_d      = rsp_ok ? bus.rsp_rdata : '0;
+          ctl_d.drive = !tx_bit(snap_d, '0, '0);
+        end else begin
+          // Byte 3 is ACKed with the bus answer; the pointer moves on either way.
+          ctl_d.drive = rsp_ok;
+          ctl_d.lane  = '0;
+          ctl_d.ptr   = ctl_q.ptr + WORD_STEP;
+        end
+      end
+    end else if (start_cond) begin
+      if (partial) begin
+        err_d = '{valid: 1'b1, trip: 1'b0, code: ERR_PARTIAL_RSTART, addr: ctl_q.ptr};
+      end
+      ctl_d.state = ST_RX;
+      ctl_d.kind  = BK_ADDR;
+      ctl_d.read  = 1'b0;
+      ctl_d.bits  = '0;
+      ctl_d.lane  = '0;
+      ctl_d.drive = 1'b0;
+      par_clr     = 1'b1;
+    end else if (stop_cond) begin
+      if (partial) begin
+        err_d = '{valid: 1'b1, trip: 1'b0, code: ERR_PARTIAL_STOP, addr: ctl_q.ptr};
+      end
+      ctl_d.state = ST_IDLE;
+      ctl_d.kind  = BK_ADDR;
+      ctl_d.read  = 1'b0;
+      ctl_d.bits  = '0;
+      ctl_d.lane  = '0;
+      ctl_d.drive = 1'b0;
+    end else if (scl_rise) begin
+      case (ctl_q.state)
+        ST_RX: begin
+          if (ctl_q.bits != LAST_BIT) begin
+            shift_en   = 1'b1;
+            ctl_d.bits = ctl_q.bits + BIT_CNT_BITS'(1);
+          end
+        end
+        ST_TX: begin
+          if (ctl_q.bits != LAST_BIT) begin
+            ctl_d.bits = ctl_q.bits + BIT_CNT_BITS'(1);
+          end
+        end
+        ST_TX_ACK: ctl_d.acked = !sda;
+        default:   ;
+      endcase
+    end else if (scl_fall) begin
+      case (ctl_q.state)
+        ST_RX: begin
+          if (ctl_q.bits == LAST_BIT) begin
+            ctl_d.bits  = '0;
+            ctl_d.state = ST_RX_ACK;
+            ctl_d.drive = 1'b1;
+            case (ctl_q.kind)
+              BK_ADDR: begin
+                ctl_d.read = shift_q[0];
+                if (!addr_match) begin
+                  ctl_d.state = ST_IGNORE;
+                  ctl_d.drive = 1'b0;
+                end
+              end
+              BK_PTR_HI: held_en[0] = 1'b1;
+              BK_PTR_LO: begin
+                if (byte_ok && held_ok[0]) begin
+                  ctl_d.ptr  = {held_q[0], shift_q};
+                  ctl_d.lane = '0;
+                end else begin
+                  ctl_d.state = ST_HOLD;
+                  ctl_d.drive = 1'b0;
+                  data_err    = 1'b1;
+                end
+              end
+              default: begin
+                if (ctl_q.lane != LAST_LANE) begin
+                  held_en    = HELD_BYTES'(1) << ctl_q.lane;
+                  ctl_d.lane = ctl_q.lane + LANE_IDX_BITS'(1);
+                end else if (byte_ok && (&held_ok)) begin
+                  // Byte 3: the word goes to the register bus; SDA waits for the answer.
+                  ctl_d.req      = 1'b1;
+                  ctl_d.wait_rsp = 1'b1;
+                  ctl_d.drive    = 1'b0;
+                end else begin
+                  ctl_d.drive = 1'b0;
+                  ctl_d.lane  = '0;
+                  ctl_d.ptr   = ctl_q.ptr + WORD_STEP;
+                  data_err    = 1'b1;
+                end
+              end
+            endcase
+          end
+        end
+        ST_RX_ACK: begin
+          par_clr    = 1'b1;
+          ctl_d.bits = '0;
+          if ((ctl_q.kind == BK_ADDR) && ctl_q.read) begin
+            // Byte 0 of a read: snapshot the word; the address ACK holds SDA until it is there.
+            ctl_d.state    = ST_TX;
+            ctl_d.req      = 1'b1;
+            ctl_d.wait_rsp = 1'b1;
+          end else begin
+            ctl_d.state = ST_RX;
+            ctl_d.kind  = next_kind(ctl_q.kind);
+            ctl_d.drive = 1'b0;
+          end
+        end
+        ST_TX: begin
+          if (ctl_q.bits == LAST_BIT) begin
+            ctl_d.state = ST_TX_ACK;
+            ctl_d.bits  = '0;
+            ctl_d.acked = 1'b0;
+            ctl_d.drive = 1'b0;
+            ctl_d.lane  = ctl_q.lane + LANE_IDX_BITS'(1);
+            if (ctl_q.lane == LAST_LANE) begin
+              ctl_d.ptr = ctl_q.ptr + WORD_STEP;
+            end
+          end else begin
+            ctl_d.drive = !tx_bit(snap_q, ctl_q.lane, ctl_q.bits);
+          end
+        end
+        ST_TX_ACK: begin
+          if (ctl_q.acked) begin
+            ctl_d.state = ST_TX;
+            ctl_d.bits  = '0;
+            if (ctl_q.lane == '0) begin
+              ctl_d.req      = 1'b1;
+              ctl_d.wait_rsp = 1'b1;
+            end else begin
+              ctl_d.drive = !tx_bit(snap_q, ctl_q.lane, '0);
+            end
+          end else begin
+            ctl_d.state = ST_HOLD;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH($bits(ctl_t))
+  ) u_ctl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (ctl_d),
+      .q_o       (ctl_q),
+      .mismatch_o(mm_ctl)
+  );
+
+  trl_tmr_reg #(
+      .WIDTH(WDOG_BITS)
+  ) u_wdog (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (wdog_d),
+      .q_o       (wdog_q),
+      .mismatch_o(mm_wdog)
+  );
+
+  // Error report registered in triplicate: a single upset must not fake a sticky error.
+  trl_tmr_reg #(
+      .WIDTH($bits(err_t))
+  ) u_err (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (err_d),
+      .q_o       (err_q),
+      .mismatch_o(mm_err)
+  );
+
+  // ---------------------------------------------------------------- datapath (single copy)
+  // SDA is refreshed from the voted drive bit every cycle, so an upset of this flop lasts one
+  // cycle (2.5 ns, below the controller's 50 ns spike filter).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shift_q    <= '0;
+      par_q      <= 1'b0;
+      held_q     <= '0;
+      held_par_q <= '0;
+      snap_q     <= '0;
+      sda_oe_q   <= 1'b0;
+      mismatch_q <= 1'b0;
+    end else begin
+      sda_oe_q <= ctl_q.drive;
+      if (shift_en) begin
+        shift_q <= {shift_q[BYTE_BITS-2:0], sda};
+      end
+      if (par_clr) begin
+        par_q <= 1'b0;
+      end else if (shift_en) begin
+        par_q <= par_q ^ sda;
+      end
+      for (int l = 0; l < HELD_BYTES; l++) begin
+        if (held_en[l]) begin
+          held_q[l]     <= shift_q;
+          held_par_q[l] <= par_q;
+        end
+      end
+      if (snap_en) begin
+        snap_q <= snap_d;
+      end
+      mismatch_q <= mm_scl || mm_sda || mm_ctl || mm_wdog || mm_err || data_err;
+    end
+  end
+
+  assign i2c_sda_oe_o  = sda_oe_q;
+
+  // Little-endian: byte 0 in bits [7:0]; byte 3 is still in the shift register.
+  assign bus.req_valid = ctl_q.req;
+  assign bus.req_write = !ctl_q.read;
+  assign bus.req_addr  = ctl_q.ptr;
+  assign bus.req_wdata = {shift_q, held_q};
+
+  assign err_valid_o   = err_q.valid;
+  assign err_code_o    = err_q.code;
+  assign err_addr_o    = err_q.addr;
+  assign wdog_trip_o   = err_q.valid && err_q.trip;
+  assign mismatch_o    = mismatch_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The refusal code is the register file's to record; the target answers NACK only.
+  logic unused_rsp_err;
+  assign unused_rsp_err = ^bus.rsp_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // Internal signals only: tests may force bus.req_* while the target is idle.
+  // SDA is pulled only in the ACK slot of a received byte and in the bits of a read byte.
+  a_sda_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_q.drive |-> (ctl_q.state == ST_RX_ACK) || (ctl_q.state == ST_TX));
+  a_sda_from_drive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> i2c_sda_oe_o == $past(
+      ctl_q.drive
+  ));
+  // SDA changes only while SCL is low, except the release at a watchdog trip.
+  a_sda_scl_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctl_d.drive != ctl_q.drive) |-> scl_fall || !scl || trip);
+  // One request per byte 3 of a write and per byte 0 of a read, never while one is outstanding.
+  a_req_starts_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_q.req |-> ctl_q.wait_rsp && $past(
+      !ctl_q.wait_rsp
+  ));
+  a_wait_has_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_q.wait_rsp && $past(
+      !ctl_q.wait_rsp
+  ) |-> ctl_q.req);
+  a_req_write_byte3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_q.req && !ctl_q.read |-> (ctl_q.state == ST_RX_ACK) && (ctl_q.kind == BK_DATA)
+          && (ctl_q.lane == LAST_LANE));
+  a_req_read_byte0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_q.req && ctl_q.read |-> (ctl_q.state == ST_TX) && (ctl_q.lane == '0)
+          && (ctl_q.bits == '0));
+  a_write_rsp_next_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_q.wait_rsp && !ctl_q.read && (rsp_now || rsp_lost) |=> (ctl_q.lane == '0)
+          && (ctl_q.ptr == $past(
+      ctl_q.ptr
+  ) + WORD_STEP));
+  // The filter keeps SCL still while a request is outstanding, and the register bus answers
+  // within REG_RSP_MAX cycles.
+  a_wait_no_edge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_q.wait_rsp |-> !scl_edge && !start_cond && !stop_cond);
+  a_rsp_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_lost);
+  a_trip_releases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trip |=> (ctl_q.state == ST_IDLE) && !ctl_q.drive && wdog_trip_o
+          && (err_code_o == ERR_I2C_TIMEOUT));
+  a_quiet_outside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctl_q.state == ST_IDLE) || (ctl_q.state == ST_IGNORE) || (ctl_q.state == ST_HOLD)
+          |-> !ctl_q.drive && !ctl_q.req && !ctl_q.wait_rsp);
+`endif
+endmodule
