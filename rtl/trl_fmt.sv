@@ -5,6 +5,7 @@ module trl_fmt
 (
     input logic              clk_i,
     input logic              rst_ni,
+    input tmr_rst_t          rst_tmr_ni,  // one per TMR copy
           trl_timing_if.unit timing,
           trl_lat_if.dst     lat,
           trl_desc_if.src    desc,
@@ -113,7 +114,7 @@ module trl_fmt
       .WIDTH($bits(xing_meta_t))
   ) u_s1_xmeta (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (lat.valid),
       .d_i       (lat.xmeta),
       .q_o       (s1_xmeta_q),
@@ -124,7 +125,7 @@ module trl_fmt
       .WIDTH($bits(xing_meta_t))
   ) u_s2_xmeta (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (s1_valid_q),
       .d_i       (s1_xmeta_q),
       .q_o       (s2_xmeta_q),

@@ -5,6 +5,7 @@ module trl_in
 (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
+    input tmr_rst_t                                             rst_tmr_ni,  // one per TMR copy
     input logic                [NUM_MODULES-1:0]                in_valid_i,
     input logic                [NUM_MODULES-1:0][BEAT_BITS-1:0] in_data_i,
           trl_timing_if.unit                                    timing,
@@ -67,6 +68,7 @@ module trl_in
     trl_in_module u_module (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .rst_tmr_ni    (rst_tmr_ni),
         .in_valid_i    (in_valid_i[m]),
         .in_data_i     (in_data_i[m]),
         .wr_en_i       (wr_en_q),
@@ -124,7 +126,7 @@ module trl_in
       .RESET_VALUE(STAMP_RESET)
   ) u_stamp (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (stamp_en),
       .d_i       (stamp_d),
       .q_o       (stamp_q),

@@ -7,6 +7,7 @@ module trl_in_module
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input tmr_rst_t rst_tmr_ni,  // one per TMR copy
     // port beat
     input logic in_valid_i,
     input logic [BEAT_BITS-1:0] in_data_i,
@@ -74,7 +75,7 @@ module trl_in_module
       .RESET_VALUE('0)
   ) u_written (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (written_en),
       .d_i       (written_d),
       .q_o       (written_q),
@@ -93,7 +94,7 @@ module trl_in_module
       .RESET_VALUE(1'b0)
   ) u_missing (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (wr_en_i),
       .d_i       (missing_d),
       .q_o       (missing_q),

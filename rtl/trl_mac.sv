@@ -5,6 +5,7 @@ module trl_mac
 (
     input logic                 clk_i,
     input logic                 rst_ni,
+    input tmr_rst_t             rst_tmr_ni,  // one per TMR copy
           trl_timing_if.unit    timing,
           trl_act_if.dst        act,
           trl_ctx_stream_if.mac ctx,
@@ -84,7 +85,7 @@ module trl_mac
       .WIDTH(CTL_BITS)
   ) u_ctl_a (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (timing.phase == PH_ACT),
       .d_i       (ctl_a_d),
       .q_o       (ctl_a_q),
@@ -112,7 +113,7 @@ module trl_mac
       .WIDTH(FLAG_BITS)
   ) u_l1_flags (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (l1_flags_d),
       .q_o       (l1_flags_q),
@@ -123,7 +124,7 @@ module trl_mac
       .WIDTH(FLAG_BITS)
   ) u_l2_flags (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (l2_flags_d),
       .q_o       (l2_flags_q),
@@ -141,7 +142,7 @@ module trl_mac
       .WIDTH(CTL_BITS)
   ) u_ctl_b (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (timing.phase == PH_ACT),
       .d_i       (ctl_b_d),
       .q_o       (ctl_b_q),
@@ -152,7 +153,7 @@ module trl_mac
       .WIDTH(NUM_MODULES)
   ) u_l2_sel (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (timing.phase == PH_L2_LAST),
       .d_i       (ctl_b_q.sel_staging),
       .q_o       (l2_sel_q),
@@ -177,7 +178,7 @@ module trl_mac
       .WIDTH(CTL_BITS)
   ) u_ctl_c (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (ctl_c_en),
       .d_i       (ctl_c_d),
       .q_o       (ctl_c_q),
@@ -197,7 +198,7 @@ module trl_mac
       .WIDTH(CTL_BITS)
   ) u_lat_ctl (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (lat_ctl_d),
       .q_o       (lat_ctl_q),
@@ -233,7 +234,7 @@ module trl_mac
         .WIDTH(XMETA_BITS)
     ) u_xmeta (
         .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
+        .rst_ni    (rst_tmr_ni),
         .en_i      (xmeta_en[i]),
         .d_i       (xmeta_d[i]),
         .q_o       (xmeta_q[i]),

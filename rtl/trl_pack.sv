@@ -2,7 +2,7 @@
 // training frames. Descriptors of aligned crossing t at (t+5, 1); lane words in crossing t+6.
 //
 //   phase   1        2       3    4       5         6       7        8        9    next 0..9
-//   alloc   x, sums  R, S(l) q    level   partial
+//   alloc   x, sums  R, S(l) q    level   partial   D, s
 //   frame                                           trunc   offsets  packets
 //   lane    every cycle: locate the words of phase p + 2, cut those of p + 1  words out
 module trl_pack
@@ -10,6 +10,7 @@ module trl_pack
 (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
+    input  tmr_rst_t                                         rst_tmr_ni,   // one per TMR copy
            trl_timing_if.unit                                timing,
            trl_desc_if.dst                                   desc,
     output logic              [NUM_LANES-1:0][LANE_BITS-1:0] lane_data_o,
@@ -51,7 +52,7 @@ module trl_pack
       .WIDTH($bits(cap_flags_t))
   ) u_cap_flags (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_tmr_ni),
       .en_i      (ph[PH_CAPTURE]),
       .d_i       (cap_flags_d),
       .q_o       (cap_flags_q),
@@ -73,6 +74,7 @@ module trl_pack
   trl_pack_alloc u_alloc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .rst_tmr_ni  (rst_tmr_ni),
       .ph_i        (ph),
       .desc_i      (desc.desc),
       .valid_i     (cap_flags_q.valid),

@@ -1,10 +1,11 @@
-// Packer allocation (stage S5, phases 1..5): guarantee, remainder quanta, closed-form water-fill
-// level and the partial round by level bit A and rotating start s (both triplicated).
+// Packer allocation (stage S5, phases 1..6): guarantee, remainder quanta, closed-form water-fill
+// level, and the partial round by fair-share deficit D and rotating start s (both triplicated).
 module trl_pack_alloc
   import trl_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
+    input tmr_rst_t rst_tmr_ni,  // one per TMR copy
     input logic [CYCLES_PER_XING-1:0] ph_i,  // ph_i[k]: locked and phase k
     input pkt_desc_t [NUM_MODULES-1:0] desc_i,  // live descriptors on phase 1
     input logic valid_i,  // frame of a valid crossing
@@ -19,7 +20,8 @@ module trl_pack_alloc
   localparam int unsigned PH_TOTAL = 2;  // remainder R, fill sums S(l)
   localparam int unsigned PH_QUANTA = 3;  // q = floor(R / 6)
   localparam int unsigned PH_LEVEL = 4;  // full-round level, spare p, wanting set P, order
-  localparam int unsigned PH_PARTIAL = 5;  // partial round, grants, A and s update
+  localparam int unsigned PH_PARTIAL = 5;  // partial round, grants, share p S / |P|
+  localparam int unsigned PH_UPDATE = 6;  // D and s update
 
   localparam int unsigned GROUP_SIZE = 4;  // operands per adder tree in the first stage
   localparam int unsigned NUM_GROUPS = (NUM_MODULES + GROUP_SIZE - 1) / GROUP_SIZE;
@@ -31,6 +33,52 @@ module trl_pack_alloc
   localparam int unsigned ORDER_BITS = $clog2(NUM_LATENTS + 1);  // popcount of up to 12 modules
   localparam logic [LEN_BITS-1:0] GUARANTEE = LEN_BITS'(GUARANTEE_BITS);
   localparam logic [LEN_BITS-1:0] USED_OVERLOADED = LEN_BITS'(BASE_PKT_BITS + LATENT_BITS * KEEP_MIN);
+
+  // Deficit unit S = lcm(1..N), so every share p S / |P| of the partial round is an integer;
+  // a share is below S. D saturates at +-4 S or beyond (a guard: |D| < 1.5 S in the model).
+  function automatic int unsigned lcm_upto(input int unsigned n);
+    int unsigned l;
+    l = 1;
+    for (int unsigned k = 2; k <= n; k++) begin
+      int unsigned a;
+      int unsigned b;
+      a = l;
+      b = k;
+      while (b != 0) begin  // gcd(l, k)
+        int unsigned r;
+        r = a % b;
+        a = b;
+        b = r;
+      end
+      l = l / a * k;
+    end
+    return l;
+  endfunction
+
+  localparam int unsigned DEFICIT_UNIT = lcm_upto(NUM_MODULES);  // 27720, 12, 6
+  localparam int unsigned SHARE_BITS = $clog2(DEFICIT_UNIT);
+  localparam int unsigned DEFICIT_BITS = SHARE_BITS + 3;  // 18, 7, 6
+
+  typedef logic signed [DEFICIT_BITS-1:0] deficit_t;
+  typedef logic [NUM_MODULES:0][NUM_MODULES-1:0][SHARE_BITS-1:0] share_table_t;  // [|P|][p]
+
+  localparam deficit_t DEFICIT_MAX = {1'b0, {(DEFICIT_BITS - 1) {1'b1}}};
+  localparam deficit_t DEFICIT_MIN = {1'b1, {(DEFICIT_BITS - 1) {1'b0}}};
+  localparam logic signed [DEFICIT_BITS:0] DEFICIT_SUM_MAX = {2'b00, {(DEFICIT_BITS - 1) {1'b1}}};
+  localparam logic signed [DEFICIT_BITS:0] DEFICIT_SUM_MIN = {2'b11, {(DEFICIT_BITS - 1) {1'b0}}};
+
+  function automatic share_table_t share_table();
+    share_table_t t;
+    t = '0;
+    for (int unsigned k = 1; k <= NUM_MODULES; k++) begin
+      for (int unsigned p = 0; p < k; p++) begin
+        t[k][p] = SHARE_BITS'(p * DEFICIT_UNIT / k);
+      end
+    end
+    return t;
+  endfunction
+
+  localparam share_table_t SHARE = share_table();
 
   // Constant divisor: floor(R / 6) = (R * 683) >> 12, exact for every R up to C (checked below).
   localparam int unsigned DIV6_MUL = 683;
@@ -140,26 +188,33 @@ module trl_pack_alloc
 
   // ---------------------------------------------------------------- phase 4: level, P, order
   // Full rounds: the largest l with S(l) <= q; S is monotone, so S(l) <= q is a thermometer.
-  logic                                        start_mismatch;
-  logic                                        level_mismatch;
-  logic [MODULE_IDX_BITS-1:0]                  start_q;  // s, voted
-  logic [    NUM_MODULES-1:0]                  level_q;  // A, voted
-  logic [MODULE_IDX_BITS-1:0]                  start_d;
-  logic [    NUM_MODULES-1:0]                  level_d;
-  logic                                        state_en;
+  logic                                            start_mismatch;
+  logic                                            deficit_mismatch;
+  logic     [MODULE_IDX_BITS-1:0]                  start_q;  // s, voted
+  deficit_t [    NUM_MODULES-1:0]                  deficit_q;  // D, voted
+  logic     [MODULE_IDX_BITS-1:0]                  start_eff;
+  deficit_t [    NUM_MODULES-1:0]                  deficit_eff;
+  logic     [MODULE_IDX_BITS-1:0]                  start_d;
+  deficit_t [    NUM_MODULES-1:0]                  deficit_d;
+  logic                                            state_en;
 
-  logic [    NUM_MODULES-1:0]                  wanting_d;  // P: x_m > l
-  logic [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_d;
-  logic [    QUANTA_BITS-1:0]                  spare_d;  // p = q - S(l)
-  logic [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_d;  // [m][j]: j before m
-  logic [    NUM_MODULES-1:0]                  level_eff_d;
-  logic [MODULE_IDX_BITS-1:0]                  start_eff_d;
-  logic [    NUM_MODULES-1:0]                  wanting_q;
-  logic [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_q;
-  logic [    QUANTA_BITS-1:0]                  spare_q;
-  logic [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_q;
-  logic [    NUM_MODULES-1:0]                  level_eff_q;
-  logic [MODULE_IDX_BITS-1:0]                  start_eff_q;
+  logic     [    NUM_MODULES-1:0]                  wanting_d;  // P: x_m > l
+  logic     [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_d;
+  logic     [    QUANTA_BITS-1:0]                  spare_d;  // p = q - S(l)
+  logic     [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_d;  // [m][j]: j first
+  logic     [    NUM_MODULES-1:0]                  wanting_q;
+  logic     [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_q;
+  logic     [    QUANTA_BITS-1:0]                  spare_q;
+  logic     [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_q;
+
+  // RESYNC acts before this crossing is allocated; the state holds from the update on phase 6
+  // to the next one, so phases 4 and 6 read the same voted values.
+  always_comb begin
+    start_eff = resync_i ? '0 : start_q;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      deficit_eff[m] = resync_i ? '0 : deficit_q[m];
+    end
+  end
 
   always_comb begin
     logic [    MAX_WANT:0] fits;
@@ -183,21 +238,16 @@ module trl_pack_alloc
       full_grant_d[m] = wanting_d[m] ? level : want_q[m];
     end
 
-    // RESYNC acts before this crossing is allocated
-    start_eff_d = resync_i ? '0 : start_q;
-    level_eff_d = resync_i ? '0 : level_q;
-    // Partial-round order: A = 0 before A = 1, then rotated from s. For j < m, j comes first in
-    // rotated order unless j < s <= m; for j > m, only if m < s <= j.
+    // Partial-round order: larger deficit first, then rotated from s (j < m: j first in rotated
+    // order unless j < s <= m). A strict total order, so each pair is compared once.
     for (int m = 0; m < NUM_MODULES; m++) begin
-      for (int j = 0; j < NUM_MODULES; j++) begin
+      served_before_d[m][m] = 1'b0;
+      for (int j = 0; j < m; j++) begin
         logic rotated_first;
-        if (j < m) begin
-          rotated_first = !(start_eff_d > MODULE_IDX_BITS'(j) && start_eff_d <= MODULE_IDX_BITS'(m));
-        end else begin
-          rotated_first = start_eff_d > MODULE_IDX_BITS'(m) && start_eff_d <= MODULE_IDX_BITS'(j);
-        end
-        served_before_d[m][j] = (j != m) && ((!level_eff_d[j] && level_eff_d[m]) ||
-            (level_eff_d[j] == level_eff_d[m] && rotated_first));
+        rotated_first = !(start_eff > MODULE_IDX_BITS'(j) && start_eff <= MODULE_IDX_BITS'(m));
+        served_before_d[m][j] = (deficit_eff[j] > deficit_eff[m]) ||
+            (deficit_eff[j] == deficit_eff[m] && rotated_first);
+        served_before_d[j][m] = !served_before_d[m][j];
       end
     end
   end
@@ -208,120 +258,146 @@ module trl_pack_alloc
       full_grant_q    <= full_grant_d;
       spare_q         <= spare_d;
       served_before_q <= served_before_d;
-      level_eff_q     <= level_eff_d;
-      start_eff_q     <= start_eff_d;
     end
   end
 
   // ---------------------------------------------------------------- phase 5: partial round
   logic [NUM_MODULES-1:0]                 win;
-  logic [NUM_MODULES-1:0][           1:0] level_raised;  // A + win, 0..2
-  logic [NUM_MODULES-1:0][           1:0] level_next;
+  logic [ ORDER_BITS-1:0]                 wanting_count;  // |P|
+  logic [ SHARE_BITS-1:0]                 share;  // p S / |P|
   logic [NUM_MODULES-1:0][COUNT_BITS-1:0] grant_q;
+  logic [NUM_MODULES-1:0]                 win_q;
+  logic [ SHARE_BITS-1:0]                 share_q;
 
   always_comb begin
-    logic none_at_zero;
     for (int m = 0; m < NUM_MODULES; m++) begin
       logic [NUM_LATENTS-1:0] ahead;
-      ahead = NUM_LATENTS'(served_before_q[m] & wanting_q);
+      ahead  = NUM_LATENTS'(served_before_q[m] & wanting_q);
       // the first p modules of P in order win one quantum; p < |P|
       win[m] = wanting_q[m] && QUANTA_BITS'(popcount12(ahead)) < spare_q;
-      level_raised[m] = {1'b0, level_eff_q[m]} + {1'b0, win[m]};
     end
-    none_at_zero = 1'b1;
-    for (int m = 0; m < NUM_MODULES; m++) begin
-      if (wanting_q[m] && level_raised[m] == 2'd0) begin
-        none_at_zero = 1'b0;
+    wanting_count = ORDER_BITS'(popcount12(NUM_LATENTS'(wanting_q)));
+    share = '0;
+    for (int k = 1; k <= NUM_MODULES; k++) begin
+      for (int p = 0; p < k; p++) begin
+        if (wanting_count == ORDER_BITS'(k) && spare_q == QUANTA_BITS'(p)) begin
+          share = SHARE[k][p];
+        end
       end
     end
-    for (int m = 0; m < NUM_MODULES; m++) begin
-      level_next[m] = wanting_q[m] ? level_raised[m] - {1'b0, none_at_zero} : 2'd0;
-    end
-    // No partial round, or one without quanta: the levels are kept (Packer, step 5).
-    if (wanting_q == '0 || spare_q == '0) begin
-      level_d = level_eff_q;
-    end else begin
-      for (int m = 0; m < NUM_MODULES; m++) begin
-        level_d[m] = level_next[m][0];
-      end
-    end
-    start_d = (start_eff_q >= MODULE_IDX_BITS'(NUM_MODULES - 1)) ? '0 : start_eff_q + 1'b1;
   end
-
-  assign state_en = ph_i[PH_PARTIAL] && valid_i;  // training crossings advance it too
-
-  trl_tmr_reg #(
-      .WIDTH(MODULE_IDX_BITS)
-  ) u_start (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (state_en),
-      .d_i       (start_d),
-      .q_o       (start_q),
-      .mismatch_o(start_mismatch)
-  );
-
-  trl_tmr_reg #(
-      .WIDTH(NUM_MODULES)
-  ) u_level (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (state_en),
-      .d_i       (level_d),
-      .q_o       (level_q),
-      .mismatch_o(level_mismatch)
-  );
 
   always_ff @(posedge clk_i) begin
     if (ph_i[PH_PARTIAL]) begin
       for (int m = 0; m < NUM_MODULES; m++) begin
         grant_q[m] <= full_grant_q[m] + COUNT_BITS'(win[m]);
       end
+      win_q   <= win;
+      share_q <= share;
     end
   end
+
+  // ---------------------------------------------------------------- phase 6: D and s update
+  // Every module of P earns the share, a winner pays S; outside P D holds. Sum of D stays 0.
+  // One adder per module: the winner's step share - S comes from the share register alone.
+  logic signed [DEFICIT_BITS:0] share_step;
+  logic signed [DEFICIT_BITS:0] share_less_unit;
+
+  assign share_step      = (DEFICIT_BITS + 1)'(share_q);
+  assign share_less_unit = share_step - (DEFICIT_BITS + 1)'(DEFICIT_UNIT);
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      logic signed [DEFICIT_BITS:0] step;
+      logic signed [DEFICIT_BITS:0] sum;
+      step = !wanting_q[m] ? '0 : win_q[m] ? share_less_unit : share_step;  // a winner is in P
+      sum  = {deficit_eff[m][DEFICIT_BITS-1], deficit_eff[m]} + step;
+      if (sum > DEFICIT_SUM_MAX) begin
+        deficit_d[m] = DEFICIT_MAX;
+      end else if (sum < DEFICIT_SUM_MIN) begin
+        deficit_d[m] = DEFICIT_MIN;
+      end else begin
+        deficit_d[m] = deficit_t'(sum);
+      end
+    end
+    start_d = (start_eff >= MODULE_IDX_BITS'(NUM_MODULES - 1)) ? '0 : start_eff + 1'b1;
+  end
+
+  assign state_en = ph_i[PH_UPDATE] && valid_i;  // training crossings advance it too
+
+  trl_tmr_reg #(
+      .WIDTH(MODULE_IDX_BITS)
+  ) u_start (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (state_en),
+      .d_i       (start_d),
+      .q_o       (start_q),
+      .mismatch_o(start_mismatch)
+  );
+
+  // the deficits keep the test-access name of the former level bits
+  trl_tmr_reg #(
+      .WIDTH(NUM_MODULES * DEFICIT_BITS)
+  ) u_level (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (state_en),
+      .d_i       (deficit_d),
+      .q_o       (deficit_q),
+      .mismatch_o(deficit_mismatch)
+  );
 
   assign overloaded_o = ovl_q;
   assign want_o       = want_q;
   assign grant_o      = grant_q;
-  assign mismatch_o   = start_mismatch || level_mismatch;
+  assign mismatch_o   = start_mismatch || deficit_mismatch;
 
 `ifndef SYNTHESIS
   logic [QUANTA_BITS-1:0] granted_total;
-  logic [ ORDER_BITS-1:0] wanting_count;
-  logic [ ORDER_BITS-1:0] win_count;
+  logic [ORDER_BITS-1:0] win_count;
+  logic signed [DEFICIT_BITS+ORDER_BITS-1:0] deficit_total;
+  logic deficit_saturates;
   always_comb begin
     granted_total = '0;
-    wanting_count = '0;
     win_count = '0;
+    deficit_total = '0;
+    deficit_saturates = 1'b0;
     for (int m = 0; m < NUM_MODULES; m++) begin
       granted_total = granted_total + QUANTA_BITS'(full_grant_q[m]) + QUANTA_BITS'(win[m]);
-      wanting_count = wanting_count + ORDER_BITS'(wanting_q[m]);
       win_count = win_count + ORDER_BITS'(win[m]);
+      deficit_total = deficit_total + (DEFICIT_BITS + ORDER_BITS)'(deficit_q[m]);
+      if (deficit_d[m] == DEFICIT_MAX || deficit_d[m] == DEFICIT_MIN) begin
+        deficit_saturates = 1'b1;
+      end
     end
   end
 
-  // A bit is 0 or 1 after every update (level_next holds A + win - drop, so its MSB stays 0)
-  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_level_check
-    a_level_binary :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_en && wanting_q != '0 && spare_q != '0 |-> !level_next[m][1])
-    else $error("trl_pack_alloc: level bit of module %0d left 0..1", m);
-  end
+  // The range is a guard: |D| stayed below 1.5 S in every modelled and adversarial run.
+  a_deficit_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_en |-> !deficit_saturates)
+  else $error("trl_pack_alloc: a deficit reached its saturation limit");
+
+  // Each partial round adds p S over P and removes p S from the winners.
+  a_deficit_zero_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ph_i[PH_LEVEL] |-> deficit_total == '0)
+  else $error("trl_pack_alloc: deficits sum to %0d, not 0", deficit_total);
 
   a_spare_below_wanting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_en && wanting_q != '0 |-> QUANTA_BITS'(wanting_count) > spare_q)
+      ph_i[PH_PARTIAL] && valid_i && wanting_q != '0 |-> QUANTA_BITS'(wanting_count) > spare_q)
   else $error("trl_pack_alloc: spare quanta cover every wanting module");
 
   a_partial_round :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_en |-> QUANTA_BITS'(win_count) == (wanting_q != '0 ? spare_q : '0))
+      ph_i[PH_PARTIAL] && valid_i |-> QUANTA_BITS'(win_count) == (wanting_q != '0 ? spare_q : '0))
   else $error("trl_pack_alloc: partial round gave %0d quanta, spare %0d", win_count, spare_q);
 
   // every quantum is granted when a module still wants; never more than q
   a_quanta_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_en |-> (wanting_q != '0 ? granted_total == quanta_q : granted_total <= quanta_q))
+      ph_i[PH_PARTIAL] && valid_i |->
+      (wanting_q != '0 ? granted_total == quanta_q : granted_total <= quanta_q))
   else $error("trl_pack_alloc: %0d quanta granted of %0d", granted_total, quanta_q);
 `endif
 endmodule
