@@ -32,6 +32,7 @@
 #define GAIN_RESET 512u
 #define ID_VALUE 0x54524C31u
 #define CODEWORD_MASK ((1ULL << 39) - 1)
+#define CYCLES_PER_XING 10
 
 /* Ring depth for arrivals, strobes and results; the model stays RING_LAG crossings behind the
  * newest crossing seen so late calls still find their slot. */
@@ -47,20 +48,37 @@ enum {
   ERR_READ_ONLY = 0x02,
   ERR_ALIGN_ACTIVE = 0x03,
   ERR_WRITE_BUSY = 0x04,
-  ERR_READ_RESERVED = 0x0A
+  ERR_BANK_ACTIVE = 0x07,
+  ERR_STAGE_CLOSED = 0x08,
+  ERR_CMD_REFUSED = 0x09,
+  ERR_READ_RESERVED = 0x0A,
+  ERR_CHECK_UNCORR = 0x10,
+  ERR_CHECK_CRC = 0x11,
+  ERR_CHECK_RANGE = 0x12,
+  ERR_ABORT_CMD = 0x13,
+  ERR_ABORT_QUAR = 0x14,
+  ERR_ABORT_UNCORR = 0x15,
+  ERR_POISON_SWAPPED = 0x16,
+  ERR_WATCHDOG = 0x20
 };
 
-enum { ERRS_REG = 0, ERRS_FC = 1, ERRS_FRAME = 2 };
+#define ADDR_CTX_CMD 0x0080u
+#define ADDR_WDOG_LAST 0x02D4u
+#define WDOG_ID_COMMIT 1u
+
+enum { ERRS_REG = 0, ERRS_FC = 1, ERRS_FRAME = 2, ERRS_UNCORR = 4, ERRS_COMMIT = 5, ERRS_WDOG = 6 };
 
 /* ------------------------------------------------------------------ build */
 
 typedef struct {
-  int modules;     /* N */
-  int lanes;       /* L */
-  int link_bits;   /* C */
-  int link_words;  /* C / 16 */
-  int guarantee;   /* G */
-  int keep_min;    /* K */
+  int modules;       /* N */
+  int lanes;         /* L */
+  int link_bits;     /* C */
+  int link_words;    /* C / 16 */
+  int guarantee;     /* G */
+  int keep_min;      /* K */
+  int share_unit;    /* S = lcm(1..N) */
+  int deficit_bits;  /* width of D_m, two's complement */
 } build_t;
 
 static build_t make_build(int num_modules) {
@@ -75,6 +93,18 @@ static build_t make_build(int num_modules) {
   b.link_words = b.link_bits / 16;
   b.guarantee = b.link_bits / num_modules;
   b.keep_min = (b.guarantee - BASE_PKT_BITS) / LATENT_BITS;
+  b.share_unit = 1;
+  for (int i = 2; i <= num_modules; i++) {
+    int g = b.share_unit;
+    int h = i;
+    while (h) {
+      int r = g % h;
+      g = h;
+      h = r;
+    }
+    b.share_unit = b.share_unit / g * i;
+  }
+  b.deficit_bits = (num_modules == 12) ? 18 : (num_modules == 4) ? 7 : 6;
   return b;
 }
 
@@ -192,8 +222,6 @@ typedef struct {
   int shift_l1;
   int shift_l2;
   int threshold;
-  int poison;     /* an uncorrectable word */
-  int corrected;  /* a corrected word */
 } ctx_t;
 
 static int sext(unsigned v, int bits) {
@@ -202,15 +230,9 @@ static int sext(unsigned v, int bits) {
   return (int)(v ^ sign) - (int)sign;
 }
 
-/* Every frame reads all 180 words: words 0..16 of every row and every parameter word. */
-static void decode_bank(const unsigned long long *codewords, ctx_t *ctx) {
-  unsigned data[IMAGE_WORDS];
+/* Network parameters from the 180 data words a frame read (corrected where correctable). */
+static void decode_image(const unsigned *data, ctx_t *ctx) {
   memset(ctx, 0, sizeof(*ctx));
-  for (int w = 0; w < IMAGE_WORDS; w++) {
-    int status = trl_model_secded_decode(codewords[w], &data[w]);
-    if (status == 1) ctx->corrected = 1;
-    if (status == 2) ctx->poison = 1;
-  }
   for (int r = 0; r < L1_TAPS; r++) {
     for (int f = 0; f < L1_FILTERS; f++) ctx->w1[r][f] = sext(data[CTX_WORDS * r] >> (6 * f), 6);
   }
@@ -299,8 +321,8 @@ typedef struct {
 } desc_t;
 
 typedef struct {
-  int start;                /* s */
-  int level[MAX_MODULES];   /* A */
+  int start;                 /* s */
+  int deficit[MAX_MODULES];  /* D, in 1/S quantum */
 } pack_state_t;
 
 typedef struct {
@@ -325,7 +347,7 @@ static int pack_crossing(const build_t *b, pack_state_t *st, int resync, int tra
 
   if (resync) {
     st->start = 0;
-    for (int m = 0; m < n_mod; m++) st->level[m] = 0;
+    for (int m = 0; m < n_mod; m++) st->deficit[m] = 0;
   }
   /* 1. guarantee */
   int used_sum = 0;
@@ -364,32 +386,28 @@ static int pack_crossing(const build_t *b, pack_state_t *st, int resync, int tra
     any_p |= in_p[m];
     won[m] = 0;
   }
-  /* 4. partial round: A = 0 first, then A = 1, each in rotated order from s */
-  for (int group = 0; group < 2; group++) {
-    for (int i = 0; i < n_mod && left > 0; i++) {
+  /* 4. partial round: the p modules of P with the largest deficit, ties in rotated order from s */
+  int p_count = 0;
+  for (int m = 0; m < n_mod; m++) p_count += in_p[m];
+  for (int q_left = left; q_left > 0; q_left--) {
+    int best = -1;
+    for (int i = 0; i < n_mod; i++) {
       int m = (st->start + i) % n_mod;
-      if (in_p[m] && st->level[m] == group) {
-        won[m] = 1;
-        grant[m]++;
-        left--;
-      }
+      if (in_p[m] && !won[m] && (best < 0 || st->deficit[m] > st->deficit[best])) best = m;
     }
+    if (best < 0) break;
+    won[best] = 1;
+    grant[best]++;
   }
-  /* 5. level update */
-  if (any_p && p_quanta > 0) {  /* no partial round, or one without quanta: levels kept */
-    int any_zero = 0;
+  /* 5. deficit update: P adds the share p S / |P|, winners subtract S; saturating */
+  if (any_p) {
+    int share = p_quanta * b->share_unit / p_count;
+    int d_max = (1 << (b->deficit_bits - 1)) - 1;
+    int d_min = -(1 << (b->deficit_bits - 1));
     for (int m = 0; m < n_mod; m++) {
-      if (in_p[m]) {
-        st->level[m] += won[m];
-        if (st->level[m] == 0) any_zero = 1;
-      }
-    }
-    for (int m = 0; m < n_mod; m++) {
-      if (!in_p[m]) {
-        st->level[m] = 0;
-      } else if (!any_zero) {
-        st->level[m]--;
-      }
+      if (!in_p[m]) continue;
+      int d = st->deficit[m] + share - (won[m] ? b->share_unit : 0);
+      st->deficit[m] = d > d_max ? d_max : d < d_min ? d_min : d;
     }
   }
   /* 6. rotation */
@@ -441,7 +459,7 @@ static int pack_crossing(const build_t *b, pack_state_t *st, int resync, int tra
 
 /* ------------------------------------------------------------------ registers */
 
-enum reg_kind { K_RSVD, K_RO, K_RW, K_W1C, K_RC };
+enum reg_kind { K_RSVD, K_RO, K_RW, K_W1C, K_RC, K_WO, K_WIN };
 
 enum reg_id {
   R_NONE,
@@ -463,14 +481,23 @@ enum reg_id {
   R_FC_PHASE_ERR_CNT,
   R_TRAIN_DROP_CNT,
   R_VOTER_MISMATCH_CNT,
-  R_CAL
+  R_CAL,
+  R_CTX_CMD,
+  R_CTX_STATUS,
+  R_STAGE_CRC,
+  R_CORR_CNT,
+  R_UNCORR_CNT,
+  R_WDOG_TRIP_CNT,
+  R_WDOG_LAST,
+  R_CTX_WIN,
+  R_STAGE_WIN
 };
 
 typedef struct {
   int kind;
   int id;
-  int index;  /* module or TEST_PATTERN register */
-  int cell;   /* CAL cell */
+  int index;  /* module, bank or TEST_PATTERN register */
+  int cell;   /* CAL cell, window word */
 } reg_t;
 
 /* Configuration in force (the RW registers). */
@@ -527,16 +554,48 @@ static reg_t decode_addr(int addr_in, int n_mod) {
     case 0x001C: r.kind = K_RC; r.id = R_ERR_CODE; return r;
     case 0x0020: r.kind = K_RO; r.id = R_FC_STATUS; return r;
     case 0x0024: r.kind = K_RO; r.id = R_MOD_STATE; return r;
+    case 0x0080: r.kind = K_WO; r.id = R_CTX_CMD; return r;
+    case 0x0084: r.kind = K_RO; r.id = R_CTX_STATUS; return r;
+    case 0x0088: r.kind = K_RW; r.id = R_STAGE_CRC; return r;
     case 0x02C0: r.kind = K_RC; r.id = R_FC_CODE_ERR_CNT; return r;
     case 0x02C4: r.kind = K_RC; r.id = R_FC_PHASE_ERR_CNT; return r;
     case 0x02C8: r.kind = K_RC; r.id = R_TRAIN_DROP_CNT; return r;
     case 0x02CC: r.kind = K_RC; r.id = R_VOTER_MISMATCH_CNT; return r;
+    case 0x02D0: r.kind = K_RC; r.id = R_WDOG_TRIP_CNT; return r;
+    case 0x02D4: r.kind = K_RO; r.id = R_WDOG_LAST; return r;
     default: break;
   }
   if (addr >= 0x0040 && addr < 0x0080) {
     r.kind = K_RW;
     r.id = R_TEST_PATTERN;
     r.index = (int)(addr - 0x0040) / 4;
+    return r;
+  }
+  if (addr >= 0x0240 && addr < 0x02C0) {  /* CORR_CNT, UNCORR_CNT: banks 0..N */
+    int bank = (int)((addr - 0x0240) & 0x3Fu) / 4;
+    if (bank > n_mod) return r;
+    r.kind = K_RC;
+    r.id = addr < 0x0280 ? R_CORR_CNT : R_UNCORR_CNT;
+    r.index = bank;
+    return r;
+  }
+  if (addr >= 0x4000 && addr < 0x7C00) {
+    int bank = (int)(addr - 0x4000) >> 10;
+    int word = (int)(addr & 0x3FFu) / 4;
+    if (bank >= n_mod || word >= IMAGE_WORDS) return r;
+    r.kind = K_WIN;
+    r.id = R_CTX_WIN;
+    r.index = bank;
+    r.cell = word;
+    return r;
+  }
+  if (addr >= 0x7C00 && addr < 0x8000) {
+    int word = (int)(addr - 0x7C00) / 4;
+    if (word >= IMAGE_WORDS) return r;
+    r.kind = K_RW;
+    r.id = R_STAGE_WIN;
+    r.index = n_mod;
+    r.cell = word;
     return r;
   }
   int per_module = -1;
@@ -589,15 +648,19 @@ typedef struct {
   int module;
 } target_ev_t;
 
+/* Backdoor deposit into a bank during cycle t: a flip (word >= 0) or a load of every word. */
 typedef struct {
-  int xing;
-  int word;                 /* -1: load of the whole bank */
-  unsigned long long mask;  /* flip */
-  unsigned *data;           /* load */
-} bank_ev_t;
+  int t;
+  int bank;
+  int word;
+  unsigned long long mask;
+  unsigned *data;
+} deposit_t;
 
 typedef struct {
   int in_force;  /* aligned crossing T from which it is in force (-2 before the lock) */
+  int req_t;     /* request cycle 10 x + p (-1 before the lock) */
+  int aux;       /* CTX_CMD: commit state when accepted */
   reg_t reg;
   unsigned data;
 } write_t;
@@ -608,6 +671,13 @@ typedef struct {
 } view_t;
 
 typedef struct {
+  int quarantined;
+  int bank;
+  int corrected;
+  int poison;
+} frame_info_t;
+
+typedef struct {
   int tag;
   int train;
   int bc;
@@ -615,7 +685,179 @@ typedef struct {
   int latents[MAX_MODULES][NUM_LATENTS];
   double reals[MAX_MODULES][NUM_LATENTS];
   grant_t grants[MAX_MODULES];
+  frame_info_t info[MAX_MODULES];
 } result_t;
+
+/* What frame t read from each bank, word by word, and its flags (filled as its views present). */
+typedef struct {
+  int tag;
+  unsigned data[MAX_BANKS][IMAGE_WORDS];
+  unsigned char corrected[MAX_BANKS];
+  unsigned char poison[MAX_BANKS];
+} frame_read_t;
+
+/* What a context write is checked against: state, target, clear busy, module quarantine. */
+typedef struct {
+  int state;
+  int target;
+  int busy;
+  unsigned char quar[MAX_MODULES];
+} acc_view_t;
+
+/* Module state, commit target, BC and CTX_STATUS left by step k (the state of frame k). */
+typedef struct {
+  int tag;
+  unsigned char quarantined[MAX_MODULES];
+  unsigned char sel[MAX_MODULES];
+  int target;  /* commit target, -1 none */
+  int bc;
+  unsigned status;
+  acc_view_t cmd_view;   /* after the step's command, before the FSM's own transition */
+  acc_view_t full_view;  /* after the whole step */
+} step_state_t;
+
+enum { CS_IDLE, CS_LOADING, CS_CHECKING, CS_ARMED, CS_SWAP, CS_COPY, CS_RETURN };
+enum { OP_STAGE = 1, OP_COMMIT = 2, OP_ABORT = 3, OP_QUARANTINE = 4, OP_CLEAR = 5 };
+enum { RESULT_COMMITTED = 0x01 };
+enum { CL_NONE, CL_CMD, CL_STAGE, CL_RETURN };
+
+/* Commit timing table, steps after SWAP j: COPY (staging rows presented (j+4, 1)..(j+5, 0) written
+ * into m's bank a cycle later), RETURN (own select from frame j + 5), staging zeroing start; IDLE
+ * at the step of the last zero row. */
+#define SWAP_COPY_STEPS 3
+#define SWAP_RETURN_STEPS 5
+#define SWAP_ZERO_STEPS 8
+/* Watchdog bounds in steps from entering the class (CHECKING; ARMED; SWAP..RETURN together). */
+#define WDOG_CHECKING_STEPS 4
+#define WDOG_ARMED_MARGIN 16
+#define WDOG_SWAP_STEPS 24
+/* A module clear starts at the first step s >= its step with s >= u + 4, u the last frame of the
+ * module stamped unquarantined (frame u reads its bank until (u+4, 2)). */
+#define CLEAR_FRAME_LAG 4
+#define CS_NO_STATE 7  /* forced encoding that is no state: watched like SWAP..RETURN */
+#define NO_END 0x3FFFFFFF
+
+/* Counters and sticky bits of the context store, by id. */
+enum {
+  CN_CORR = 0,
+  CN_UNCORR = CN_CORR + MAX_BANKS,
+  CN_WDOG_TRIP = CN_UNCORR + MAX_BANKS,
+  CN_WDOG_LAST,
+  CN_ERR_UNCORR,
+  CN_ERR_COMMIT,
+  CN_ERR_WDOG,
+  CN_ERR_CODE, /* event log only: async captures into ERR_CODE */
+  CN_COUNT
+};
+
+#define EV_LOG 8
+#define CHG_LOG 4
+#define STATUS_LOG 64
+#define XRING 8
+
+typedef struct {
+  int lo;
+  int hi;
+} span_t;
+
+typedef struct {
+  int t;
+  unsigned diff;
+  int exact;  /* CTX_STATUS log: 1 = fixed for requests after cycle t, 0 = crossing resolution */
+} change_t;
+
+typedef struct {
+  int busy_kind;   /* CL_*: a clear or zeroing in progress (CLEAR_BUSY) */
+  int bank;
+  int start;       /* cycle of the first row write: (s+1, 0) for a start at step s */
+  int rows;        /* rows written */
+} engine_t;
+
+typedef struct {
+  /* banks */
+  unsigned long long cw[MAX_BANKS][IMAGE_WORDS];
+  unsigned char status[MAX_BANKS][IMAGE_WORDS];  /* 0 clean, 1 corrected, 2 uncorrectable */
+  unsigned data[MAX_BANKS][IMAGE_WORDS];         /* corrected data, as stored if uncorrectable */
+  int wr_t[MAX_BANKS][IMAGE_WORDS];              /* last hardware write */
+  int wb_t[MAX_BANKS][IMAGE_WORDS];              /* write-back due at the end of this cycle */
+  int wb_read[MAX_BANKS][IMAGE_WORDS];           /* the read it comes from */
+  unsigned wb_data[MAX_BANKS][IMAGE_WORDS];
+  int bank_wr_t[MAX_BANKS];                      /* last cycle with a hardware write */
+  unsigned char row_counted[MAX_BANKS][CTX_ROWS]; /* UNCORR_CNT counted until the row is written */
+  int row_wr_t[MAX_BANKS][CTX_ROWS];              /* last hardware write into the row */
+  int row_found_t[MAX_BANKS][CTX_ROWS];           /* presentation that last counted the row */
+  span_t word_open[MAX_BANKS][IMAGE_WORDS];  /* cycles its value is left open (hi NO_END: still) */
+  change_t chg[MAX_BANKS][IMAGE_WORDS][CHG_LOG];
+  unsigned char chg_pos[MAX_BANKS][IMAGE_WORDS];
+  /* two-cycle read pipeline: what the read at t presents at t + 2 */
+  int pipe_t[2];
+  unsigned char pipe_status[2][MAX_BANKS][CTX_WORDS];
+  unsigned pipe_data[2][MAX_BANKS][CTX_WORDS];
+  unsigned long long pipe_cw[2][MAX_BANKS][CTX_WORDS];
+  /* copy: staging rows presented in cycles copy_from..copy_to, written into bank m a cycle later */
+  int copy_from;
+  int copy_to;
+  int copy_due[2];
+  int copy_row[2];
+  unsigned long long copy_cw[2][CTX_WORDS];
+  /* uncorrectable word presented in crossing c, per bank */
+  int upres_tag[XRING];
+  unsigned char upres[XRING][MAX_BANKS];
+
+  /* commit FSM */
+  int state;
+  int target;       /* CTX_STATUS.TARGET */
+  int crc_written;
+  unsigned stage_crc;
+  int result;
+  int check_step;   /* step k of the COMMIT */
+  int armed_step;
+  unsigned check_img[IMAGE_WORDS];
+  int check_uncorr;
+  int swap_step;
+  int swap_module;
+  int poison_swapped;
+  int zero_started;
+  int zero_held;    /* the staging zeroing waited for a module clear (start step left open) */
+  int forced;       /* state reached by a backdoor write: no transition but the watchdog */
+  int wd_entry;     /* step the watched class was entered (a forced state: the step before) */
+
+  /* clear engine */
+  engine_t eng;
+  int clear_done;
+  int clear_bank;
+
+  /* staging writes stored at this edge */
+  int win_n;
+  int win_word[4];
+  unsigned win_data[4];
+
+  /* module state */
+  unsigned char quarantined[MAX_MODULES];
+  unsigned char sel[MAX_MODULES];
+  int commit_target;
+
+  int bc;
+  int steps_done;   /* newest step applied */
+  int done_t;       /* newest cycle fully processed */
+  int stepped_t;    /* newest cycle whose deposits and step are done */
+
+  /* counters */
+  unsigned live[CN_COUNT];
+  unsigned snap[CN_COUNT];
+  span_t cnt_open[CN_COUNT];  /* cycles a count is left open, until its next clear */
+  span_t ev[CN_COUNT][EV_LOG];
+  unsigned char ev_pos[CN_COUNT];
+  size_t clr_next;  /* write log: clears of the counters above */
+  size_t crc_next;  /* write log: STAGE_CRC writes, stored when they commit (end of phase 9) */
+  change_t crc_log[CHG_LOG];
+  int crc_log_pos;
+
+  /* CTX_STATUS history and the windows the spec leaves open */
+  change_t status_log[STATUS_LOG];
+  int status_log_n;
+  unsigned status_now;
+} store_t;
 
 #define GROW(ptr, count, cap, type)                                   \
   do {                                                                \
@@ -629,11 +871,34 @@ typedef struct {
     }                                                                 \
   } while (0)
 
+/* Windows the spec leaves open, kept for read_care and write_settled (steps, or cycles for W_FORCE). */
+enum {
+  W_SWAP,    /* SWAP at step j of module index; STAGE_CRC, CRC_WRITTEN open until end (next STAGE) */
+  W_WDOG,    /* commit watchdog trip at step; aux 1 for SWAP..RETURN (index = target quarantined) */
+  W_HELD,    /* staging zeroing held by a module clear from step until IDLE at end */
+  W_RESULT,  /* RESULT after a SWAP..RETURN trip, until the next result at end */
+  W_FORCE,   /* commit state forced at cycle step to index; end = the step it was left */
+};
+
+typedef struct {
+  int kind;
+  int step;
+  int index;
+  int end;
+  int aux;
+} open_window_t;
+
+typedef struct {
+  int t;
+  int state;
+} force_t;
+
 typedef struct {
   int ready;
   build_t build;
   int locked;
   int newest;  /* newest crossing given */
+  int now_t;   /* newest cycle given */
 
   fc_slot_t fc[RING];
   arrival_t arrival[MAX_MODULES][RING];
@@ -641,28 +906,39 @@ typedef struct {
   mstate_ev_t *mstate[MAX_MODULES];
   int mstate_n[MAX_MODULES];
   int mstate_cap[MAX_MODULES];
+  int mstate_next[MAX_MODULES];
   target_ev_t *target;
   int target_n;
   int target_cap;
+  int target_next;
 
-  bank_ev_t *bank_ev[MAX_BANKS];
-  int bank_ev_n[MAX_BANKS];
-  int bank_ev_cap[MAX_BANKS];
-  int bank_ev_next[MAX_BANKS];
-  unsigned long long codeword[MAX_BANKS][IMAGE_WORDS];
-  ctx_t ctx[MAX_BANKS];
-  int ctx_dirty[MAX_BANKS];
+  deposit_t *dep;
+  int dep_n;
+  int dep_cap;
+  int dep_next;
+
+  force_t *force;
+  int force_n;
+  int force_cap;
+  int force_next;
 
   write_t *wlog;
   size_t wlog_n;
   size_t wlog_cap;
   int last_write;  /* aligned crossing from which the last accepted write is in force */
 
+  store_t st;
+  view_t stv;  /* configuration as the steps see it */
+  step_state_t steps[RING];
+  frame_read_t reads[RING];
+  open_window_t *win;
+  int win_n;
+  int win_cap;
+
   /* frame processing, aligned crossing by crossing */
   view_t proc;
   int processed;
   pack_state_t pack;
-  int bc;
   int train_left;
   result_t result[RING];
 
@@ -678,8 +954,12 @@ typedef struct {
 
   /* register bus view, request by request */
   view_t bus;
+  size_t bus_clr_next;
   int sticky_reg;
   unsigned err_code;
+  int err_code_t;      /* cycle ERR_CODE was captured */
+  int err_code_async;  /* captured from an async error */
+  int err_code_open;   /* a refusal raced an async capture: open until the next clear */
 } model_t;
 
 static model_t model;
@@ -691,11 +971,46 @@ static int pack_ready;
 static void free_events(void) {
   for (int m = 0; m < MAX_MODULES; m++) free(model.mstate[m]);
   free(model.target);
-  for (int b = 0; b < MAX_BANKS; b++) {
-    for (int i = 0; i < model.bank_ev_n[b]; i++) free(model.bank_ev[b][i].data);
-    free(model.bank_ev[b]);
-  }
+  for (int i = 0; i < model.dep_n; i++) free(model.dep[i].data);
+  free(model.dep);
   free(model.wlog);
+  free(model.win);
+  free(model.force);
+}
+
+static void store_reset(void) {
+  store_t *st = &model.st;
+  for (int b = 0; b < MAX_BANKS; b++) {
+    for (int w = 0; w < IMAGE_WORDS; w++) {
+      st->wr_t[b][w] = -100;
+      st->wb_t[b][w] = -100;
+      for (int i = 0; i < CHG_LOG; i++) st->chg[b][w][i].t = -1000;
+    }
+    st->bank_wr_t[b] = -100;
+    for (int r = 0; r < CTX_ROWS; r++) st->row_wr_t[b][r] = -100;
+  }
+  st->pipe_t[0] = st->pipe_t[1] = -100;
+  for (int i = 0; i < XRING; i++) st->upres_tag[i] = -100;
+  for (int m = 0; m < MAX_MODULES; m++) st->quarantined[m] = 1;
+  st->commit_target = -1;
+  st->swap_step = -1000;
+  st->swap_module = -1;
+  st->check_step = -1000;
+  st->steps_done = -1;
+  for (int b = 0; b < MAX_BANKS; b++) {
+    for (int r = 0; r < CTX_ROWS; r++) st->row_found_t[b][r] = -100;
+  }
+  for (int b = 0; b < MAX_BANKS; b++) {
+    for (int w = 0; w < IMAGE_WORDS; w++) st->word_open[b][w].lo = st->word_open[b][w].hi = -1;
+  }
+  for (int id = 0; id < CN_COUNT; id++) st->cnt_open[id].lo = st->cnt_open[id].hi = -1;
+  st->copy_from = st->copy_to = -100;
+  st->copy_due[0] = st->copy_due[1] = -100;
+  st->done_t = -1;
+  st->stepped_t = -1;
+  for (int id = 0; id < CN_COUNT; id++) {
+    for (int i = 0; i < EV_LOG; i++) st->ev[id][i].lo = st->ev[id][i].hi = -1000;
+  }
 }
 
 void trl_model_reset(int num_modules) {
@@ -704,47 +1019,32 @@ void trl_model_reset(int num_modules) {
   model.ready = 1;
   model.build = make_build(num_modules);
   model.newest = -1;
+  model.now_t = -1;
   for (int i = 0; i < RING; i++) {
     model.fc[i].tag = -1;
     model.result[i].tag = -1;
+    model.steps[i].tag = -100;
+    model.reads[i].tag = -100;
     for (int m = 0; m < MAX_MODULES; m++) model.arrival[m][i].tag = -1;
-  }
-  for (int b = 0; b < MAX_BANKS; b++) {
-    decode_bank(model.codeword[b], &model.ctx[b]);
   }
   model.last_write = -100;
   cfg_reset(&model.proc.cfg);
   cfg_reset(&model.bus.cfg);
+  cfg_reset(&model.stv.cfg);
   model.processed = -1;
   model.finalized = -1;
+  model.err_code_t = -1000;
+  store_reset();
 }
 
 static void ensure_ready(void) {
   if (!model.ready) trl_model_reset(12);
 }
 
-/* ------------------------------------------------------------------ event lists */
-
-static int mstate_at(int module, int xing, int *sel_staging) {
-  int quarantined = 1;
-  int sel = 0;
-  for (int i = model.mstate_n[module] - 1; i >= 0; i--) {
-    if (model.mstate[module][i].xing <= xing) {
-      quarantined = model.mstate[module][i].quarantined;
-      sel = model.mstate[module][i].sel_staging;
-      break;
-    }
-  }
-  if (sel_staging) *sel_staging = sel;
-  return quarantined;
+static unsigned sat_add(unsigned count, unsigned inc) {
+  return (count + inc > CNT_MAX) ? CNT_MAX : count + inc;
 }
-
-static int target_at(int xing) {
-  for (int i = model.target_n - 1; i >= 0; i--) {
-    if (model.target[i].xing <= xing) return model.target[i].module;
-  }
-  return -1;
-}
+/* ------------------------------------------------------------------ backdoor events */
 
 static void warn_late(const char *what, int xing) {
   if (xing <= model.processed) {
@@ -757,9 +1057,14 @@ void trl_model_module_state(int xing, int module, int quarantined, int sel_stagi
   ensure_ready();
   if (module < 0 || module >= model.build.modules) return;
   warn_late("module state", xing);
+  if (xing <= model.st.steps_done) {
+    fprintf(stderr, "trl_model: module state for crossing %d after step %d, applied at the next\n",
+            xing, model.st.steps_done);
+    xing = model.st.steps_done + 1;
+  }
   GROW(model.mstate[module], model.mstate_n[module], model.mstate_cap[module], mstate_ev_t);
   int i = model.mstate_n[module]++;
-  while (i > 0 && model.mstate[module][i - 1].xing > xing) {
+  while (i > model.mstate_next[module] && model.mstate[module][i - 1].xing > xing) {
     model.mstate[module][i] = model.mstate[module][i - 1];
     i--;
   }
@@ -771,9 +1076,10 @@ void trl_model_module_state(int xing, int module, int quarantined, int sel_stagi
 void trl_model_commit_target(int xing, int module) {
   ensure_ready();
   warn_late("commit target", xing);
+  if (xing <= model.st.steps_done) xing = model.st.steps_done + 1;
   GROW(model.target, model.target_n, model.target_cap, target_ev_t);
   int i = model.target_n++;
-  while (i > 0 && model.target[i - 1].xing > xing) {
+  while (i > model.target_next && model.target[i - 1].xing > xing) {
     model.target[i] = model.target[i - 1];
     i--;
   }
@@ -781,104 +1087,906 @@ void trl_model_commit_target(int xing, int module) {
   model.target[i].module = module;
 }
 
-static void bank_event(int bank, const bank_ev_t *ev) {
-  GROW(model.bank_ev[bank], model.bank_ev_n[bank], model.bank_ev_cap[bank], bank_ev_t);
-  int i = model.bank_ev_n[bank]++;
-  /* never before an event already applied */
-  while (i > model.bank_ev_next[bank] && model.bank_ev[bank][i - 1].xing > ev->xing) {
-    model.bank_ev[bank][i] = model.bank_ev[bank][i - 1];
+static void apply_force(int value, int t);
+
+void trl_model_commit_force(int xing, int phase, int state) {
+  ensure_ready();
+  if (!model.locked) return;  /* no steps before the lock */
+  store_t *st = &model.st;
+  int t = 10 * xing + phase;
+  if (t < st->stepped_t || (t == st->stepped_t && t % 10 == 0)) {
+    fprintf(stderr, "trl_model: commit state forced at cycle %d after the model began cycle %d\n", t,
+            st->stepped_t);
+    t = st->stepped_t + 1;
+  }
+  if (t > model.now_t) model.now_t = t;
+  if (t == st->stepped_t) {  /* this cycle's step is behind it: apply now */
+    apply_force(state, t);
+    return;
+  }
+  GROW(model.force, model.force_n, model.force_cap, force_t);
+  int i = model.force_n++;
+  while (i > model.force_next && model.force[i - 1].t > t) {
+    model.force[i] = model.force[i - 1];
     i--;
   }
-  model.bank_ev[bank][i] = *ev;
+  model.force[i].t = t;
+  model.force[i].state = state;
+}
+
+/* ------------------------------------------------------------------ context store: banks */
+
+static void log_change(int bank, int word, int t, unsigned diff) {
+  store_t *st = &model.st;
+  if (!diff) return;
+  int i = st->chg_pos[bank][word];
+  st->chg[bank][word][i].t = t;
+  st->chg[bank][word][i].diff = diff;
+  st->chg_pos[bank][word] = (unsigned char)((i + 1) % CHG_LOG);
+}
+
+/* Sets a codeword (t: cycle, for the data change log) and its decode. */
+static void set_word(int bank, int word, unsigned long long cw, int t) {
+  store_t *st = &model.st;
+  unsigned data;
+  int status = trl_model_secded_decode(cw & CODEWORD_MASK, &data);
+  log_change(bank, word, t, data ^ st->data[bank][word]);
+  st->cw[bank][word] = cw & CODEWORD_MASK;
+  st->status[bank][word] = (unsigned char)status;
+  st->data[bank][word] = data;
+}
+
+/* A write through the bank's write port at the end of cycle t. */
+/* Open spans: opened at t until closed (a rewrite, a counter clear). */
+static void open_mark(span_t *s, int t) {
+  if (s->lo < 0 || s->hi != NO_END) {
+    s->lo = t;
+    s->hi = NO_END;
+  }
+}
+
+static void open_close(span_t *s, int t) {
+  if (s->lo >= 0 && s->hi == NO_END) s->hi = t;
+}
+
+static int open_in(const span_t *s, int lo, int hi) { return s->lo >= 0 && s->lo <= hi && s->hi >= lo; }
+
+static void hw_write(int bank, int word, unsigned long long cw, int t) {
+  store_t *st = &model.st;
+  int row = word / CTX_WORDS;
+  set_word(bank, word, cw, t);
+  open_close(&st->word_open[bank][word], t);
+  st->wr_t[bank][word] = t;
+  st->bank_wr_t[bank] = t;
+  /* a write into the row in the cycle it was found: whether the row stays counted is open */
+  if (st->row_found_t[bank][row] == t) open_mark(&st->cnt_open[CN_UNCORR + bank], t);
+  st->row_counted[bank][row] = 0;
+  st->row_wr_t[bank][row] = t;
+}
+
+static void apply_deposit(const deposit_t *d, int t) {
+  store_t *st = &model.st;
+  /* a flip into staging while its zeroing waits for a module clear: the start step is open */
+  if (d->word >= 0 && model.locked && d->bank == model.build.modules && st->zero_held) {
+    open_mark(&st->word_open[d->bank][d->word], t);
+    open_mark(&st->cnt_open[CN_CORR + d->bank], t);
+    open_mark(&st->cnt_open[CN_UNCORR + d->bank], t);
+    open_mark(&st->cnt_open[CN_ERR_UNCORR], t);
+  }
+  if (d->word < 0) {
+    for (int w = 0; w < IMAGE_WORDS; w++) set_word(d->bank, w, secded_encode(d->data[w]), t);
+  } else {
+    set_word(d->bank, d->word, model.st.cw[d->bank][d->word] ^ d->mask, t);
+  }
+}
+
+static void add_deposit(int t, int bank, int word, unsigned long long mask, const unsigned *data,
+                        int quiet) {
+  if (!model.locked && t < 0) {  /* before the lock: part of the state at crossing 0 */
+    deposit_t d = {t, bank, word, mask, (unsigned *)data};
+    apply_deposit(&d, -1);
+    return;
+  }
+  if (t <= model.st.done_t) {
+    if (!quiet) {
+      fprintf(stderr, "trl_model: bank deposit for cycle %d after cycle %d was read, applied at %d\n",
+              t, model.st.done_t, model.st.done_t + 1);
+    }
+    t = model.st.done_t + 1;
+  }
+  if (t > model.now_t) model.now_t = t;
+  GROW(model.dep, model.dep_n, model.dep_cap, deposit_t);
+  int i = model.dep_n++;
+  while (i > model.dep_next && model.dep[i - 1].t > t) {
+    model.dep[i] = model.dep[i - 1];
+    i--;
+  }
+  model.dep[i].t = t;
+  model.dep[i].bank = bank;
+  model.dep[i].word = word;
+  model.dep[i].mask = mask & CODEWORD_MASK;
+  model.dep[i].data = NULL;
+  if (data) {
+    model.dep[i].data = (unsigned *)malloc(IMAGE_WORDS * sizeof(unsigned));
+    if (!model.dep[i].data) abort();
+    memcpy(model.dep[i].data, data, IMAGE_WORDS * sizeof(unsigned));
+  }
 }
 
 void trl_model_bank_load_at(int xing, int bank, const unsigned int *data) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules) return;
-  warn_late("bank load", xing);
-  bank_ev_t ev;
-  ev.xing = xing;
-  ev.word = -1;
-  ev.mask = 0;
-  ev.data = (unsigned *)malloc(IMAGE_WORDS * sizeof(unsigned));
-  if (!ev.data) abort();
-  memcpy(ev.data, data, IMAGE_WORDS * sizeof(unsigned));
-  bank_event(bank, &ev);
+  if (model.locked) warn_late("bank load", xing);
+  int t = (!model.locked && xing <= 0) ? -1 : 10 * xing;
+  add_deposit(t, bank, -1, 0, data, 1);
 }
 
 void trl_model_bank_load(int bank, const unsigned int *data) {
   ensure_ready();
-  int xing = model.locked ? model.newest : -1;
-  if (xing <= model.processed) xing = model.processed + 1;
-  trl_model_bank_load_at(xing, bank, data);
+  trl_model_bank_load_at(model.locked ? model.newest : -1, bank, data);
+}
+
+void trl_model_bank_flip_at(int xing, int phase, int bank, int word, unsigned long long mask39) {
+  ensure_ready();
+  if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
+  add_deposit(10 * xing + phase, bank, word, mask39, NULL, 0);
 }
 
 void trl_model_bank_flip(int xing, int bank, int word, unsigned long long mask39) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
-  warn_late("bank flip", xing);
-  bank_ev_t ev;
-  ev.xing = xing;
-  ev.word = word;
-  ev.mask = mask39 & CODEWORD_MASK;
-  ev.data = NULL;
-  bank_event(bank, &ev);
+  add_deposit(10 * xing, bank, word, mask39, NULL, 1);
 }
 
-static void bank_advance(int bank, int xing) {
-  while (model.bank_ev_next[bank] < model.bank_ev_n[bank] &&
-         model.bank_ev[bank][model.bank_ev_next[bank]].xing <= xing) {
-    const bank_ev_t *ev = &model.bank_ev[bank][model.bank_ev_next[bank]++];
-    if (ev->word < 0) {
-      for (int w = 0; w < IMAGE_WORDS; w++) model.codeword[bank][w] = secded_encode(ev->data[w]);
-    } else {
-      model.codeword[bank][ev->word] ^= ev->mask;
-    }
-    model.ctx_dirty[bank] = 1;
+/* ------------------------------------------------------------------ context store: events */
+
+static void note_event(int id, int lo, int hi) {
+  store_t *st = &model.st;
+  int i = st->ev_pos[id];
+  st->ev[id][i].lo = lo;
+  st->ev[id][i].hi = hi;
+  st->ev_pos[id] = (unsigned char)((i + 1) % EV_LOG);
+}
+
+static void count_event(int id, int t) {
+  model.st.live[id] = sat_add(model.st.live[id], 1);
+  note_event(id, t, t);
+}
+
+static void sticky_event(int id, int lo, int hi) {
+  model.st.live[id] = 1;
+  note_event(id, lo, hi);
+}
+
+/* Whether an event of id may fall in cycles [lo, hi]. */
+static int event_in(int id, int lo, int hi) {
+  for (int i = 0; i < EV_LOG; i++) {
+    const span_t *s = &model.st.ev[id][i];
+    if (s->hi >= lo && s->lo <= hi) return 1;
   }
-  if (model.ctx_dirty[bank]) {
-    decode_bank(model.codeword[bank], &model.ctx[bank]);
-    model.ctx_dirty[bank] = 0;
+  return 0;
+}
+
+/* ERR_CODE and ERR_STATUS.REG clears committed up to aligned crossing limit. */
+static void bus_clears_upto(int limit) {
+  while (model.bus_clr_next < model.wlog_n && model.wlog[model.bus_clr_next].in_force <= limit) {
+    const write_t *w = &model.wlog[model.bus_clr_next++];
+    if (w->reg.id == R_ERR_STATUS && ((w->data >> ERRS_REG) & 1u)) model.sticky_reg = 0;
+    if (w->reg.id == R_ERR_CODE) {
+      model.err_code = 0;
+      model.err_code_open = 0;
+    }
   }
 }
+
+/* An async error at cycle t (commit result or watchdog); slack: cycles either side the spec
+ * leaves open. */
+static void async_error(int code, unsigned addr, int t, int slack) {
+  if (code == ERR_WATCHDOG) {
+    sticky_event(CN_ERR_WDOG, t - slack, t + slack);
+  } else if (code != ERR_ABORT_CMD) {
+    sticky_event(CN_ERR_COMMIT, t - slack, t + slack);
+  } else {
+    return;
+  }
+  bus_clears_upto(t / 10 - 1);
+  if (model.err_code == 0) {
+    model.err_code = (unsigned)code | (addr << 16);
+    model.err_code_t = t;
+    model.err_code_async = 1;
+    note_event(CN_ERR_CODE, t - slack, t + slack);
+  }
+}
+
+static void refuse(int code, int addr, int t) {
+  model.sticky_reg = 1;
+  if (model.err_code == 0) {
+    model.err_code = (unsigned)code | (((unsigned)addr & 0xFFFFu) << 16);
+    model.err_code_t = t;
+    model.err_code_async = 0;
+  } else if (model.err_code_async && t - model.err_code_t <= CYCLES_PER_XING) {
+    model.err_code_open = 1;  /* the async error may reach ERR_CODE after this refusal */
+  }
+}
+
+/* ------------------------------------------------------------------ context store: status */
+
+#define ST_STATE 0x7u
+#define ST_TARGET 0xF0u
+#define ST_CRC_WRITTEN 0x100u
+#define ST_CLEAR_BUSY 0x200u
+#define ST_CLEAR_DONE 0x400u
+#define ST_RESULT 0xFF0000u
+/* CLEAR_BUSY and CLEAR_DONE are fixed from the cycle after their edge ("from (s+2, 0)", "from
+ * the command's step"); the other fields are read at crossing resolution. */
+#define ST_CLEAR_FLAGS (ST_CLEAR_BUSY | ST_CLEAR_DONE)
+
+static unsigned status_value(void) {
+  const store_t *st = &model.st;
+  unsigned v = (unsigned)st->state;
+  if (st->state != CS_IDLE) v |= ((unsigned)st->target & 0xFu) << 4;
+  v |= (unsigned)st->crc_written << 8;
+  v |= (unsigned)(st->eng.busy_kind != CL_NONE) << 9;
+  v |= (unsigned)st->clear_done << 10;
+  v |= ((unsigned)st->clear_bank & 0xFu) << 12;
+  v |= ((unsigned)st->result & 0xFFu) << 16;
+  return v;
+}
+
+static void status_log(int t, unsigned diff, int exact) {
+  store_t *st = &model.st;
+  change_t *c = &st->status_log[st->status_log_n % STATUS_LOG];
+  c->t = t;
+  c->diff = diff;
+  c->exact = exact;
+  st->status_log_n++;
+}
+
+static void status_update(int t) {
+  store_t *st = &model.st;
+  unsigned v = status_value();
+  unsigned diff = v ^ st->status_now;
+  if (!diff) return;
+  if (diff & ST_CLEAR_FLAGS) status_log(t, diff & ST_CLEAR_FLAGS, 1);
+  if (diff & ~ST_CLEAR_FLAGS) status_log(t, diff & ~ST_CLEAR_FLAGS, 0);
+  st->status_now = v;
+}
+
+static open_window_t *add_window(int kind, int step, int index) {
+  GROW(model.win, model.win_n, model.win_cap, open_window_t);
+  open_window_t *w = &model.win[model.win_n++];
+  w->kind = kind;
+  w->step = step;
+  w->index = index;
+  w->end = NO_END;
+  w->aux = 0;
+  return w;
+}
+
+/* Ends the open windows of a kind at step k. */
+static void close_windows(int kind, int k) {
+  for (int i = 0; i < model.win_n; i++) {
+    if (model.win[i].kind == kind && model.win[i].end == NO_END) model.win[i].end = k;
+  }
+}
+
+static int clear_busy(void) { return model.st.eng.busy_kind != CL_NONE; }
+
+/* ------------------------------------------------------------------ context store: commit */
+
+/* Range check of the specification on a corrected image; 1 = passes. */
+static int range_ok(const unsigned *img) {
+  for (int r = 0; r < CTX_ROWS; r++) {
+    for (int w = 0; w <= 16; w++) {
+      unsigned v = img[CTX_WORDS * r + w];
+      if (v >> 30) return 0;
+      for (int s = 0; s < 5; s++) {
+        if (((v >> (6 * s)) & 0x3Fu) == 0x20u) return 0;  /* -32 */
+      }
+    }
+    unsigned w0 = img[CTX_WORDS * r];
+    if ((w0 >> 24) & 0x3Fu) return 0;  /* slot 4 of word 0 */
+    if (r == 9 && w0) return 0;
+    /* unused layer-2 slots: word 16 holds lanes 75..79; lanes 77..79 (slots 2..4) at every row,
+     * lane 76 (slot 1) at rows 8 and 9 */
+    unsigned w16 = img[CTX_WORDS * r + 16];
+    if ((w16 >> 12) & 0x3FFFFu) return 0;
+    if (r >= 8 && ((w16 >> 6) & 0x3Fu)) return 0;
+  }
+  for (int r = 0; r < 8; r++) {
+    unsigned p = img[CTX_WORDS * r + PARAM_WORD];
+    int lo = sext(p, 16);
+    int hi = sext(p >> 16, 16);
+    if (lo < -16384 || lo > 16383 || hi < -16384 || hi > 16383) return 0;
+  }
+  if (img[CTX_WORDS * 8 + PARAM_WORD] >> 8) return 0;
+  if (img[CTX_WORDS * 9 + PARAM_WORD] >> 6) return 0;
+  return 1;
+}
+
+static void set_stage_crc(unsigned value, int t) {
+  store_t *st = &model.st;
+  st->crc_log[st->crc_log_pos].t = t;
+  st->crc_log[st->crc_log_pos].diff = value ^ st->stage_crc;
+  st->crc_log_pos = (st->crc_log_pos + 1) % CHG_LOG;
+  st->stage_crc = value;
+}
+
+static void start_engine(int kind, int bank, int start) {
+  store_t *st = &model.st;
+  st->eng.busy_kind = kind;
+  st->eng.bank = bank;
+  st->eng.start = start;
+  st->eng.rows = 0;
+}
+
+/* Last frame of module m up to frame k stamped unquarantined (quar_k: the state of frame k);
+ * far in the past if none of the frames still in flight. */
+static int last_unquarantined_frame(int m, int k, const unsigned char *quar_k) {
+  for (int t = k; t >= 0 && t > k - 2 * CLEAR_FRAME_LAG; t--) {
+    if (t != k && model.steps[t % RING].tag != t) break;
+    int q = (t == k) ? quar_k[m] : model.steps[t % RING].quarantined[m];
+    if (!q) return t;
+  }
+  return -1000;
+}
+
+static void set_result(int result, int k) {
+  model.st.result = result;
+  close_windows(W_RESULT, k);
+}
+
+static void to_loading(int result, int k, int t) {
+  store_t *st = &model.st;
+  st->state = CS_LOADING;
+  st->forced = 0;
+  close_windows(W_FORCE, k);
+  set_result(result, k);
+  async_error(result, ADDR_CTX_CMD, t, 0);
+}
+
+/* Is an ABORT, or a QUARANTINE of the target, accepted by the edge t and not yet applied? */
+static int swap_blocked(int t) {
+  for (size_t i = model.stv.next; i < model.wlog_n; i++) {
+    const write_t *w = &model.wlog[i];
+    if (w->reg.id != R_CTX_CMD || w->req_t > t) continue;
+    int op = (int)(w->data & 0xFu);
+    int arg = (int)((w->data >> 8) & 0xFu);
+    if (op == OP_ABORT || (op == OP_QUARANTINE && arg == model.st.target)) return 1;
+  }
+  return 0;
+}
+
+/* A clear or staging zeroing starting at step s writes row r at the end of (s+1, r), row 0 at
+ * the step edge itself; CLEAR_BUSY 0 (CLEAR_DONE 1) from (s+2, 0). */
+static int clear_start_cycle(int s) { return 10 * (s + 1); }
+
+static void apply_command(const write_t *w, int k, int t) {
+  store_t *st = &model.st;
+  int n = model.build.modules;
+  int op = (int)(w->data & 0xFu);
+  int arg = (int)((w->data >> 8) & 0xFu);
+  switch (op) {
+    case OP_STAGE:
+      st->target = arg;
+      st->state = CS_LOADING;
+      st->forced = 0;
+      close_windows(W_FORCE, k);
+      set_stage_crc(0, t);
+      st->crc_written = 0;
+      close_windows(W_SWAP, k);
+      start_engine(CL_STAGE, n, clear_start_cycle(k));
+      break;
+    case OP_COMMIT:
+      st->state = CS_CHECKING;
+      st->forced = 0;
+      st->check_step = k;
+      st->wd_entry = k;
+      st->check_uncorr = 0;
+      memset(st->check_img, 0, sizeof(st->check_img));
+      break;
+    case OP_ABORT:
+      if (w->aux == CS_LOADING && st->state == CS_LOADING) {
+        st->state = CS_IDLE;
+      } else {
+        to_loading(ERR_ABORT_CMD, k, t);
+      }
+      break;
+    case OP_QUARANTINE:
+      st->quarantined[arg] = 1;
+      if (arg == st->target && (st->state == CS_CHECKING || st->state == CS_ARMED)) {
+        to_loading(ERR_ABORT_QUAR, k, t);
+      }
+      break;
+    case OP_CLEAR: {
+      st->clear_bank = arg;
+      st->clear_done = 0;
+      int s_step = k;
+      if (arg < n) {
+        int u = last_unquarantined_frame(arg, k, st->quarantined);
+        if (u + CLEAR_FRAME_LAG > s_step) s_step = u + CLEAR_FRAME_LAG;
+      }
+      start_engine(CL_CMD, arg, clear_start_cycle(s_step));
+      break;
+    }
+    default: break;
+  }
+}
+
+/* Commit watchdog trip at step k: CHECKING, ARMED to LOADING; SWAP..RETURN (and the forced
+ * non-state) to IDLE with the target quarantined and its own select. RESULT WATCHDOG. */
+static void wdog_trip(int k, int t) {
+  store_t *st = &model.st;
+  int n = model.build.modules;
+  int m = st->target;
+  int swap_class = st->state != CS_CHECKING && st->state != CS_ARMED;
+  if (!swap_class) {
+    st->state = CS_LOADING;
+    set_result(ERR_WATCHDOG, k);
+  } else {
+    st->state = CS_IDLE;
+    set_result(ERR_WATCHDOG, k);
+    add_window(W_RESULT, k, m);  /* the table names RESULT only for CHECKING and ARMED */
+    if (m >= 0 && m < n) {
+      st->quarantined[m] = 1;
+      st->sel[m] = 0;
+    }
+    st->commit_target = -1;
+    st->zero_started = 0;
+    if (st->zero_held) close_windows(W_HELD, k);
+    st->zero_held = 0;
+  }
+  st->forced = 0;
+  close_windows(W_FORCE, k);
+  async_error(ERR_WATCHDOG, ADDR_WDOG_LAST, t, CYCLES_PER_XING);
+  st->live[CN_WDOG_TRIP] = sat_add(st->live[CN_WDOG_TRIP], 1);
+  note_event(CN_WDOG_TRIP, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
+  st->live[CN_WDOG_LAST] = WDOG_ID_COMMIT;
+  note_event(CN_WDOG_LAST, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
+  open_window_t *w = add_window(W_WDOG, k, m);
+  w->aux = swap_class;
+}
+
+/* Watchdog of the state held at step k (no transition of its own at this step). */
+static void wdog_check(int k, int t) {
+  const store_t *st = &model.st;
+  int bound;
+  switch (st->state) {
+    case CS_CHECKING: bound = WDOG_CHECKING_STEPS; break;
+    case CS_ARMED: bound = (int)model.stv.cfg.orbit_len + WDOG_ARMED_MARGIN; break;
+    case CS_SWAP:
+    case CS_COPY:
+    case CS_RETURN:
+    case CS_NO_STATE: bound = WDOG_SWAP_STEPS; break;
+    default: return;
+  }
+  if (k - st->wd_entry >= bound) wdog_trip(k, t);
+}
+
+/* The commit FSM's own transition at step k (edge t), after the command. A transition at the
+ * step of a watchdog bound wins. */
+static void commit_transition(int k, int t) {
+  store_t *st = &model.st;
+  int n = model.build.modules;
+  int uncorr_staging = model.st.upres_tag[k % XRING] == k && model.st.upres[k % XRING][n];
+  if (st->forced) {  /* a state reached by a backdoor write waits for its watchdog */
+    wdog_check(k, t);
+    return;
+  }
+  switch (st->state) {
+    case CS_CHECKING:
+      if (k == st->check_step + 2) {
+        int code = 0;
+        if (st->check_uncorr) {
+          code = ERR_CHECK_UNCORR;
+        } else if (!st->crc_written || trl_model_image_crc(st->check_img) != st->stage_crc) {
+          code = ERR_CHECK_CRC;
+        } else if (!range_ok(st->check_img)) {
+          code = ERR_CHECK_RANGE;
+        }
+        if (code) {
+          to_loading(code, k, t);
+        } else {
+          st->state = CS_ARMED;
+          st->armed_step = k;
+          st->wd_entry = k;
+        }
+        return;
+      }
+      break;
+    case CS_ARMED:
+      if (uncorr_staging) {
+        to_loading(ERR_ABORT_UNCORR, k, t);
+        return;
+      }
+      if (k >= st->check_step + 3 && st->bc == 0 && !swap_blocked(t)) {
+        int m = st->target;
+        st->state = CS_SWAP;
+        st->swap_step = k;
+        st->wd_entry = k;
+        st->swap_module = m;
+        st->poison_swapped = 0;
+        st->zero_started = 0;
+        st->zero_held = 0;
+        st->sel[m] = 1;
+        st->quarantined[m] = 0;
+        st->commit_target = m;
+        add_window(W_SWAP, k, m);
+        return;
+      }
+      break;
+    case CS_SWAP:
+    case CS_COPY:
+    case CS_RETURN: {
+      int age = k - st->swap_step;
+      int m = st->swap_module;
+      if (uncorr_staging && !st->poison_swapped) {
+        st->poison_swapped = 1;
+        async_error(ERR_POISON_SWAPPED, ADDR_CTX_CMD, t, 0);
+      }
+      if (st->state == CS_SWAP && age >= SWAP_COPY_STEPS) {
+        st->state = CS_COPY;  /* staging rows presented (j+4, 1)..(j+5, 0) */
+        st->copy_from = t + 1;
+        st->copy_to = t + CYCLES_PER_XING;
+        return;
+      }
+      if (st->state == CS_COPY && age >= SWAP_RETURN_STEPS) {
+        st->state = CS_RETURN;
+        st->sel[m] = 0;
+        return;
+      }
+      if (st->state == CS_RETURN && !st->zero_started && age >= SWAP_ZERO_STEPS) {
+        if (!clear_busy()) {
+          start_engine(CL_RETURN, n, clear_start_cycle(k));
+          st->zero_started = 1;
+          return;
+        }
+        if (!st->zero_held) {
+          st->zero_held = 1;  /* a module clear holds the engine: start and IDLE step open */
+          add_window(W_HELD, k, m);
+        }
+      }
+      if (st->state == CS_RETURN && st->zero_started && !clear_busy()) {
+        st->state = CS_IDLE;  /* the first step with the zeroing done */
+        set_result(st->poison_swapped ? (int)ERR_POISON_SWAPPED : (int)RESULT_COMMITTED, k);
+        st->commit_target = -1;
+        if (st->zero_held) close_windows(W_HELD, k);
+        st->zero_held = 0;
+        return;
+      }
+      break;
+    }
+    default: break;
+  }
+  wdog_check(k, t);
+}
+
+static void fill_view(acc_view_t *v, const unsigned char *quar, int busy) {
+  v->state = model.st.state;
+  v->target = model.st.target;
+  v->busy = busy;
+  memcpy(v->quar, quar, sizeof(v->quar));
+}
+
+/* Step k at the edge t = 10 (k + 1): BC, backdoor state, command, transition, automatic
+ * quarantine; the state left is that of frame k. */
+static void store_step(int k, int t) {
+  store_t *st = &model.st;
+  const build_t *b = &model.build;
+  int n = b->modules;
+  /* backdoor module state and commit target written for crossing k (before the command) */
+  for (int m = 0; m < n; m++) {
+    while (model.mstate_next[m] < model.mstate_n[m] &&
+           model.mstate[m][model.mstate_next[m]].xing <= k) {
+      const mstate_ev_t *e = &model.mstate[m][model.mstate_next[m]++];
+      st->quarantined[m] = (unsigned char)e->quarantined;
+      st->sel[m] = (unsigned char)e->sel_staging;
+    }
+  }
+  while (model.target_next < model.target_n && model.target[model.target_next].xing <= k) {
+    st->commit_target = model.target[model.target_next++].module;
+  }
+  /* configuration and commands in force from aligned crossing k */
+  while (model.stv.next < model.wlog_n && model.wlog[model.stv.next].in_force <= k) {
+    const write_t *w = &model.wlog[model.stv.next++];
+    cfg_write(&model.stv.cfg, &w->reg, w->data);
+    if (w->reg.id == R_CTX_CMD) apply_command(w, k, t);
+    if (w->reg.id == R_STAGE_WIN && st->win_n < 4) {
+      st->win_word[st->win_n] = w->reg.cell;
+      st->win_data[st->win_n] = w->data;
+      st->win_n++;
+    }
+  }
+  step_state_t *s = &model.steps[k % RING];
+  fill_view(&s->cmd_view, st->quarantined, clear_busy());
+  /* bunch counter of aligned crossing k */
+  const cfg_t *cfg = &model.stv.cfg;
+  int code = (model.fc[k % RING].tag == k) ? model.fc[k % RING].code : -1;
+  if (code == FC_BCR) {
+    st->bc = (int)cfg->bcr_value;
+  } else if (k == 0) {
+    st->bc = 0;
+  } else {
+    st->bc = ((unsigned)st->bc + 1u >= cfg->orbit_len) ? 0 : st->bc + 1;
+  }
+  commit_transition(k, t);
+  /* automatic quarantine: uncorrectable word presented in crossing k in the bank frame k reads */
+  if (st->upres_tag[k % XRING] == k) {
+    for (int m = 0; m < n; m++) {
+      int bank = (st->sel[m] && st->commit_target == m) ? n : m;
+      if (st->upres[k % XRING][bank]) st->quarantined[m] = 1;
+    }
+  }
+  fill_view(&s->full_view, st->quarantined, clear_busy());
+  s->tag = k;
+  memcpy(s->quarantined, st->quarantined, sizeof(s->quarantined));
+  memcpy(s->sel, st->sel, sizeof(s->sel));
+  s->target = st->commit_target;
+  s->bc = st->bc;
+  status_update(t);
+  s->status = st->status_now;
+  st->steps_done = k;
+}
+
+/* ------------------------------------------------------------------ context store: cycles */
+
+static int is_layer1_word(int row, int word) {
+  return word == 0 || (word == PARAM_WORD && (row <= 1 || row == 8));
+}
+
+static frame_read_t *frame_read(int t) {
+  frame_read_t *f = &model.reads[((t % RING) + RING) % RING];
+  if (f->tag != t) {
+    memset(f, 0, sizeof(*f));
+    f->tag = t;
+  }
+  return f;
+}
+
+/* Presentation at cycle t of the rows read at t - 2. */
+static void store_present(int t) {
+  store_t *st = &model.st;
+  int n = model.build.modules;
+  int slot = t % 2;
+  int read_t = t - 2;
+  if (st->pipe_t[slot] != read_t) return;
+  int x = read_t / 10;
+  int row = read_t % 10;
+  int c = t / 10;
+  int l1_frame = x - 2;
+  int l2_frame = row >= 3 ? x - 3 : x - 4;
+  if (st->upres_tag[c % XRING] != c) {
+    st->upres_tag[c % XRING] = c;
+    memset(st->upres[c % XRING], 0, sizeof(st->upres[c % XRING]));
+  }
+  frame_read_t *f1 = l1_frame >= 0 ? frame_read(l1_frame) : NULL;
+  frame_read_t *f2 = l2_frame >= 0 ? frame_read(l2_frame) : NULL;
+  int checking = st->state == CS_CHECKING && t >= 10 * (st->check_step + 1) + 2 &&
+                 t <= 10 * (st->check_step + 2) + 1;
+  if (t >= st->copy_from && t <= st->copy_to) {  /* copy: this staging row into m a cycle later */
+    int cs = t % 2;
+    st->copy_due[cs] = t + 1;
+    st->copy_row[cs] = row;
+    for (int w = 0; w < CTX_WORDS; w++) {
+      st->copy_cw[cs][w] = st->pipe_status[slot][n][w] == 2 ? st->pipe_cw[slot][n][w]
+                                                            : secded_encode(st->pipe_data[slot][n][w]);
+    }
+  }
+  for (int bank = 0; bank <= n; bank++) {
+    int uncorr_row = 0;
+    for (int w = 0; w < CTX_WORDS; w++) {
+      int status = st->pipe_status[slot][bank][w];
+      unsigned data = st->pipe_data[slot][bank][w];
+      int idx = CTX_WORDS * row + w;
+      frame_read_t *f = is_layer1_word(row, w) ? f1 : f2;
+      if (f) {
+        f->data[bank][idx] = data;
+        if (status == 1) f->corrected[bank] = 1;
+        if (status == 2) f->poison[bank] = 1;
+      }
+      if (status == 2) uncorr_row = 1;
+      if (status == 1) {  /* write-back at the end of the next cycle */
+        st->wb_t[bank][idx] = t + 1;
+        st->wb_read[bank][idx] = read_t;
+        st->wb_data[bank][idx] = data;
+      }
+      if (checking && bank == n) {
+        st->check_img[idx] = data;
+        if (status == 2) st->check_uncorr = 1;
+      }
+    }
+    if (uncorr_row) {
+      st->upres[c % XRING][bank] = 1;
+      if (!st->row_counted[bank][row] && st->row_wr_t[bank][row] < read_t) {  /* not stale */
+        st->row_counted[bank][row] = 1;
+        st->row_found_t[bank][row] = t;
+        count_event(CN_UNCORR + bank, t);
+        sticky_event(CN_ERR_UNCORR, t, t);
+      }
+    }
+  }
+}
+
+static void store_read(int t) {
+  store_t *st = &model.st;
+  int slot = t % 2;
+  int row = t % 10;
+  st->pipe_t[slot] = t;
+  for (int bank = 0; bank <= model.build.modules; bank++) {
+    for (int w = 0; w < CTX_WORDS; w++) {
+      st->pipe_status[slot][bank][w] = st->status[bank][CTX_WORDS * row + w];
+      st->pipe_data[slot][bank][w] = st->data[bank][CTX_WORDS * row + w];
+      st->pipe_cw[slot][bank][w] = st->cw[bank][CTX_WORDS * row + w];
+    }
+  }
+}
+
+/* Hardware writes at the end of cycle t: staging writes of the step, a copy row, a clear row,
+ * then the write-backs that are not blocked (one row write, one CORR_CNT count). */
+static void store_writes(int t) {
+  store_t *st = &model.st;
+  int n = model.build.modules;
+  for (int i = 0; i < st->win_n; i++) {
+    hw_write(n, st->win_word[i], secded_encode(st->win_data[i]), t);
+  }
+  st->win_n = 0;
+  for (int cs = 0; cs < 2; cs++) {
+    if (st->copy_due[cs] != t) continue;
+    st->copy_due[cs] = -100;
+    for (int w = 0; w < CTX_WORDS; w++) {
+      hw_write(st->swap_module, CTX_WORDS * st->copy_row[cs] + w, st->copy_cw[cs][w], t);
+    }
+  }
+  engine_t *e = &st->eng;
+  /* a bank whose clear has not begun its rows (the command's edge, a module clear's wait):
+   * whether write-backs are off then is open */
+  int waiting_bank = (e->busy_kind != CL_NONE && t < e->start) ? e->bank : -1;
+  int busy_bank = e->busy_kind != CL_NONE ? e->bank : -1;
+  if (e->busy_kind != CL_NONE && t >= e->start) {
+    for (int w = 0; w < CTX_WORDS; w++) hw_write(e->bank, CTX_WORDS * e->rows + w, 0, t);
+    if (++e->rows == CTX_ROWS) {
+      if (e->busy_kind == CL_CMD) st->clear_done = 1;
+      e->busy_kind = CL_NONE;
+    }
+  }
+  int row = ((t - 3) % 10 + 10) % 10;  /* write-backs due now come from the read at t - 3 */
+  for (int bank = 0; bank <= n; bank++) {
+    int written = st->bank_wr_t[bank] == t;
+    int blocked = written || busy_bank == bank;
+    int row_written = 0;
+    for (int w = CTX_WORDS * row; w < CTX_WORDS * (row + 1); w++) {
+      if (st->wb_t[bank][w] != t) continue;
+      st->wb_t[bank][w] = -100;
+      if (st->wr_t[bank][w] >= st->wb_read[bank][w]) continue;  /* rewritten since its read */
+      if (!written && bank == waiting_bank) {
+        open_mark(&st->word_open[bank][w], t);
+        open_mark(&st->cnt_open[CN_CORR + bank], t);
+      }
+      if (blocked) continue;  /* the next read retries */
+      set_word(bank, w, secded_encode(st->wb_data[bank][w]), t);
+      st->wr_t[bank][w] = t;
+      row_written = 1;
+    }
+    if (row_written) count_event(CN_CORR + bank, t);
+  }
+  status_update(t);
+}
+
+/* Start of crossing x: counter clears committed up to x - 1, then the snapshot reads show. */
+static void store_boundary(int x) {
+  store_t *st = &model.st;
+  while (st->clr_next < model.wlog_n && model.wlog[st->clr_next].in_force <= x - 1) {
+    const write_t *w = &model.wlog[st->clr_next++];
+    switch (w->reg.id) {
+      case R_CORR_CNT:
+        st->live[CN_CORR + w->reg.index] = 0;
+        open_close(&st->cnt_open[CN_CORR + w->reg.index], 10 * x);
+        break;
+      case R_UNCORR_CNT:
+        st->live[CN_UNCORR + w->reg.index] = 0;
+        open_close(&st->cnt_open[CN_UNCORR + w->reg.index], 10 * x);
+        break;
+      case R_WDOG_TRIP_CNT: st->live[CN_WDOG_TRIP] = 0; break;
+      case R_ERR_STATUS:
+        if ((w->data >> ERRS_UNCORR) & 1u) {
+          st->live[CN_ERR_UNCORR] = 0;
+          open_close(&st->cnt_open[CN_ERR_UNCORR], 10 * x);
+        }
+        if ((w->data >> ERRS_COMMIT) & 1u) st->live[CN_ERR_COMMIT] = 0;
+        if ((w->data >> ERRS_WDOG) & 1u) st->live[CN_ERR_WDOG] = 0;
+        break;
+      default: break;
+    }
+  }
+  memcpy(st->snap, st->live, sizeof(st->snap));
+}
+
+/* Two copies of the commit state written during cycle t: the edge ending t and later see the
+ * value. IDLE and LOADING behave as usual; any other value does not progress and waits for its
+ * watchdog, counted from the first step that sees it (the step before it counts as the entry). */
+static void apply_force(int value, int t) {
+  store_t *st = &model.st;
+  value &= 7;
+  if (value == st->state) return;  /* the voted value does not change */
+  close_windows(W_FORCE, t / 10);
+  st->state = value;
+  st->forced = value != CS_IDLE && value != CS_LOADING;
+  int first_step = (t % 10 == 0) ? t / 10 - 1 : t / 10;
+  st->wd_entry = first_step - 1;
+  add_window(W_FORCE, t, value);
+  status_update(t);
+}
+
+/* Deposits during t, the crossing boundary and the step of the edge ending t. */
+static void store_begin(int t) {
+  store_t *st = &model.st;
+  if (t % 10 == 0) store_boundary(t / 10);
+  while (model.dep_next < model.dep_n && model.dep[model.dep_next].t <= t) {
+    apply_deposit(&model.dep[model.dep_next++], t);
+  }
+  /* register writes that commit at the end of this cycle: STAGE_CRC is stored then */
+  while (st->crc_next < model.wlog_n && 10 * model.wlog[st->crc_next].in_force + 9 <= t) {
+    const write_t *w = &model.wlog[st->crc_next++];
+    if (w->reg.id != R_STAGE_CRC) continue;
+    set_stage_crc(w->data, t);
+    st->crc_written = 1;
+    status_update(t);
+  }
+  while (model.force_next < model.force_n && model.force[model.force_next].t <= t) {
+    apply_force(model.force[model.force_next++].state, t);
+  }
+  if (t % 10 == 0 && t >= 10) store_step(t / 10 - 1, t);
+  st->stepped_t = t;
+}
+
+static void store_finish(int t) {
+  store_present(t);
+  store_read(t);
+  store_writes(t);
+  model.st.done_t = t;
+}
+
+/* Runs the store through cycle t: full = 0 stops after the step of the edge ending t (what a
+ * register request on t sees), full = 1 includes its reads and writes. */
+static void store_to(int t, int full) {
+  store_t *st = &model.st;
+  if (!model.locked) return;
+  while (st->done_t < t - 1 || (full && st->done_t < t)) {
+    int c = st->done_t + 1;
+    if (st->stepped_t < c) store_begin(c);
+    store_finish(c);
+  }
+  if (!full && st->stepped_t < t) store_begin(t);
+}
+/* ------------------------------------------------------------------ crossing processing */
 
 /* Applies write log entries in force up to aligned crossing limit to a configuration view. */
 static void view_advance(view_t *view, int limit) {
   while (view->next < model.wlog_n && model.wlog[view->next].in_force <= limit) {
     const write_t *w = &model.wlog[view->next++];
     cfg_write(&view->cfg, &w->reg, w->data);
-    if (view == &model.bus) {
-      if (w->reg.id == R_ERR_STATUS && ((w->data >> ERRS_REG) & 1u)) model.sticky_reg = 0;
-      if (w->reg.id == R_ERR_CODE) model.err_code = 0;
-    }
   }
+  if (view == &model.bus) bus_clears_upto(limit);
 }
-
-/* ------------------------------------------------------------------ crossing processing */
 
 static void process_one(int k) {
   const build_t *b = &model.build;
+  static ctx_t ctx[MAX_BANKS];
+  int have[MAX_BANKS] = {0};
+  store_to(10 * (k + 4) + 4, 1);  /* the last presentation of frame k's layer-2 view */
   view_advance(&model.proc, k);
   const cfg_t *cfg = &model.proc.cfg;
   result_t *res = &model.result[k % RING];
+  const step_state_t *s = &model.steps[k % RING];
+  const frame_read_t *f = &model.reads[k % RING];
+  if (s->tag != k || f->tag != k) fprintf(stderr, "trl_model: context of frame %d missing\n", k);
 
-  /* fast command and bunch counter */
   int code = (model.fc[k % RING].tag == k) ? model.fc[k % RING].code : -1;
-  if (code == FC_BCR) {
-    model.bc = (int)cfg->bcr_value;
-  } else if (k == 0) {
-    model.bc = 0;
-  } else {
-    model.bc = ((unsigned)model.bc + 1u >= cfg->orbit_len) ? 0 : model.bc + 1;
-  }
   if (code == FC_LINK_RESET) model.train_left = (int)cfg->train_len;
   int train = model.train_left > 0;
   if (train) model.train_left--;
   int test = code == FC_TEST;
   int resync = code == FC_RESYNC;
-
-  for (int bank = 0; bank <= b->modules; bank++) bank_advance(bank, k);
-  int target = target_at(k);
 
   desc_t desc[MAX_MODULES];
   for (int m = 0; m < b->modules; m++) {
@@ -893,22 +2001,27 @@ static void process_one(int k) {
     } else {
       memset(codes, 0, sizeof(codes));  /* slot never written, or every beat missing */
     }
-    int sel = 0;
-    int quarantined = mstate_at(m, k, &sel);
-    int bank = (sel && target == m) ? b->modules : m;
-    const ctx_t *ctx = &model.ctx[bank];
-    run_network(codes, cfg->cal[m], (int)cfg->shift_in[m], ctx, res->latents[m], res->reals[m]);
+    int bank = (s->sel[m] && s->target == m) ? b->modules : m;
+    if (!have[bank]) {
+      decode_image(f->data[bank], &ctx[bank]);
+      have[bank] = 1;
+    }
+    run_network(codes, cfg->cal[m], (int)cfg->shift_in[m], &ctx[bank], res->latents[m],
+                res->reals[m]);
     for (int n = 0; n < NUM_LATENTS; n++) {
       desc[m].latent[n] = res->latents[m][n];
-      desc[m].present[n] = res->latents[m][n] > ctx->threshold;
+      desc[m].present[n] = res->latents[m][n] > ctx[bank].threshold;
     }
-    desc[m].header_only = quarantined || ctx->poison;
-    desc[m].c_flag = (cfg->ctrl & 1u) && ctx->corrected;
+    desc[m].header_only = s->quarantined[m] || f->poison[bank];
+    desc[m].c_flag = (cfg->ctrl & 1u) && f->corrected[bank];
+    res->info[m].quarantined = s->quarantined[m];
+    res->info[m].bank = bank;
+    res->info[m].corrected = f->corrected[bank];
+    res->info[m].poison = f->poison[bank];
   }
   res->tag = k;
-  res->bc = model.bc;
-  res->train = pack_crossing(b, &model.pack, resync, train, model.bc, desc, res->words,
-                             res->grants);
+  res->bc = s->bc;
+  res->train = pack_crossing(b, &model.pack, resync, train, s->bc, desc, res->words, res->grants);
   model.processed = k;
 }
 
@@ -928,10 +2041,6 @@ static void counter_clear(const write_t *w) {
       break;
     default: break;
   }
-}
-
-static unsigned sat_add(unsigned count, unsigned inc) {
-  return (count + inc > CNT_MAX) ? CNT_MAX : count + inc;
 }
 
 /* Counts the events of crossing c, then applies the clears committed at its end. */
@@ -976,6 +2085,7 @@ static void finalize_upto(int c) {
 
 /* Keeps the rings valid: everything older than RING_LAG crossings is settled. */
 static void advance_time(int xing) {
+  if (10 * xing > model.now_t) model.now_t = 10 * xing;
   if (xing > model.newest) {
     model.newest = xing;
     finalize_upto(xing - RING_LAG);
@@ -1000,6 +2110,9 @@ void trl_model_fc(int xing, int code) {
   model.locked = 1;
   advance_time(xing);
   warn_late("fast command", xing);
+  if (model.st.steps_done >= xing) {
+    fprintf(stderr, "trl_model: fast command of crossing %d after its step\n", xing);
+  }
   fc_slot(xing)->code = code & 0xFF;
 }
 
@@ -1062,6 +2175,36 @@ void trl_model_grants(int xing, int *length, int *overloaded, int *granted) {
   }
 }
 
+void trl_model_frame_info(int xing, int module, int *info) {
+  const result_t *res = result_of(xing);
+  int ok = res && module >= 0 && module < model.build.modules;
+  info[0] = ok ? res->info[module].quarantined : 0;
+  info[1] = ok ? res->info[module].bank : 0;
+  info[2] = ok ? res->info[module].corrected : 0;
+  info[3] = ok ? res->info[module].poison : 0;
+}
+
+unsigned int trl_model_ctx_status_at(int step) {
+  ensure_ready();
+  if (!model.locked || step < 0) return model.st.status_now;
+  store_to(10 * (step + 1), 0);
+  const step_state_t *s = &model.steps[step % RING];
+  return s->tag == step ? s->status : 0;
+}
+
+int trl_model_last_swap(int *module) {
+  ensure_ready();
+  store_to(model.now_t, 0);
+  for (int i = model.win_n - 1; i >= 0; i--) {
+    if (model.win[i].kind == 0) {
+      *module = model.win[i].index;
+      return model.win[i].step;
+    }
+  }
+  *module = -1;
+  return -1;
+}
+
 /* ------------------------------------------------------------------ register bus */
 
 /* Bus time of a request: the crossing, or -1 before the lock. */
@@ -1072,35 +2215,105 @@ static int bus_crossing(int xing) {
   return xing;
 }
 
-/* Aligned crossing whose module state a request on (xing, phase) sees. */
-static int state_crossing(int xing, int phase) {
-  if (!model.locked) return 0;
-  return phase >= 2 ? xing : xing - 1;
+/* Request cycle, and the store run to what a request on it sees. */
+static int bus_cycle(int x, int phase) {
+  if (!model.locked) return -1;
+  int t = 10 * x + phase;
+  if (t > model.now_t) model.now_t = t;
+  store_to(t, 0);
+  return t;
 }
 
-static void refuse(int code, int addr) {
-  model.sticky_reg = 1;
-  if (model.err_code == 0) model.err_code = (unsigned)code | (((unsigned)addr & 0xFFFFu) << 16);
+/* Latest backdoor module state of m written for crossings lo..hi; 0 if none. */
+static int backdoor_state(int m, int lo, int hi, int *quarantined, int *sel) {
+  for (int i = model.mstate_n[m] - 1; i >= 0; i--) {
+    const mstate_ev_t *e = &model.mstate[m][i];
+    if (e->xing <= hi && e->xing >= lo) {
+      *quarantined = e->quarantined;
+      *sel = e->sel_staging;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Module state a request on (x, p) sees: step x-1, or the backdoor value of crossing x from
+ * phase 2 on (before the lock: the backdoor values for crossing 0). */
+static int mstate_req(int m, int x, int p, int *sel_out) {
+  int quarantined = 1;
+  int sel = 0;
+  if (!model.locked) {
+    backdoor_state(m, -1000000, 0, &quarantined, &sel);
+  } else if (!(p >= 2 && backdoor_state(m, x == 0 ? -1000000 : x, x, &quarantined, &sel))) {
+    if (x >= 1 && model.steps[(x - 1) % RING].tag == x - 1) {
+      quarantined = model.steps[(x - 1) % RING].quarantined[m];
+      sel = model.steps[(x - 1) % RING].sel[m];
+    }
+  }
+  if (sel_out) *sel_out = sel;
+  return quarantined;
+}
+
+static int commit_to(const acc_view_t *v, int m) {
+  return v->target == m && (v->state == CS_CHECKING || v->state == CS_ARMED);
+}
+
+static int cmd_accepted(unsigned data, const acc_view_t *v) {
+  int n = model.build.modules;
+  int op = (int)(data & 0xFu);
+  int arg = (int)((data >> 8) & 0xFu);
+  int open = v->state == CS_IDLE || v->state == CS_LOADING;
+  switch (op) {
+    case OP_STAGE: return arg < n && open && !v->busy;
+    case OP_COMMIT: return v->state == CS_LOADING && arg == v->target && !v->busy;
+    case OP_ABORT:
+      return v->state == CS_LOADING || v->state == CS_CHECKING || v->state == CS_ARMED;
+    case OP_QUARANTINE: return arg < n;
+    case OP_CLEAR:
+      if (arg == n) return open && !v->busy;
+      return arg < n && v->quar[arg] && !(v->target == arg && v->state >= CS_CHECKING) && !v->busy;
+    default: return 0;
+  }
+}
+
+/* The state a request on (x, phase) is checked against in the model. */
+static void live_view(acc_view_t *v, int x, int phase) {
+  v->state = model.st.state;
+  v->target = model.st.target;
+  v->busy = clear_busy();
+  for (int m = 0; m < model.build.modules; m++) v->quar[m] = (unsigned char)mstate_req(m, x, phase, NULL);
+}
+
+/* Refusal code of a write requested on (x, phase) against view v, 0 if accepted. No context
+ * write is accepted before the lock (the model's lock comes after the post-reset clear). */
+static int write_refusal(const reg_t *r, int x, unsigned data, const acc_view_t *v) {
+  if (r->kind == K_RSVD) return ERR_RESERVED_ADDR;
+  if (r->kind == K_RO) return ERR_READ_ONLY;
+  if (r->id == R_ALIGN_DELAY && (!v->quar[r->index] || commit_to(v, r->index))) {
+    return ERR_ALIGN_ACTIVE;
+  }
+  if (model.locked && x <= model.last_write) return ERR_WRITE_BUSY;
+  if (r->kind == K_WIN) return ERR_BANK_ACTIVE;
+  if ((r->id == R_STAGE_CRC || r->id == R_STAGE_WIN) &&
+      (!model.locked || v->state != CS_LOADING || v->busy)) {
+    return ERR_STAGE_CLOSED;
+  }
+  if (r->id == R_CTX_CMD && (!model.locked || !cmd_accepted(data, v))) return ERR_CMD_REFUSED;
+  return 0;
 }
 
 int trl_model_reg_write(int xing, int phase, int addr, unsigned int data) {
   ensure_ready();
   int x = bus_crossing(xing);
+  int t = bus_cycle(x, phase);
   view_advance(&model.bus, x - 1);
   reg_t r = decode_addr(addr, model.build.modules);
   int in_force = model.locked ? (phase >= 9 ? x + 1 : x) : -2;
-  int err = 0;
-  if (r.kind == K_RSVD) {
-    err = ERR_RESERVED_ADDR;
-  } else if (r.kind == K_RO) {
-    err = ERR_READ_ONLY;
-  } else if (r.id == R_ALIGN_DELAY && !mstate_at(r.index, state_crossing(x, phase), NULL)) {
-    err = ERR_ALIGN_ACTIVE;
-  } else if (model.locked && x <= model.last_write) {
-    err = ERR_WRITE_BUSY;  /* the accepted write before it has not committed yet */
-  }
+  acc_view_t view;
+  live_view(&view, x, phase);
+  int err = write_refusal(&r, x, data, &view);
   if (err) {
-    refuse(err, addr);
+    refuse(err, addr, t);
     return err;
   }
   if (model.locked && in_force <= model.processed) {
@@ -1108,24 +2321,33 @@ int trl_model_reg_write(int xing, int phase, int addr, unsigned int data) {
             in_force, model.processed);
   }
   GROW(model.wlog, model.wlog_n, model.wlog_cap, write_t);
-  model.wlog[model.wlog_n].in_force = in_force;
-  model.wlog[model.wlog_n].reg = r;
-  model.wlog[model.wlog_n].data = data;
-  model.wlog_n++;
+  write_t *w = &model.wlog[model.wlog_n++];
+  w->in_force = in_force;
+  w->req_t = t;
+  w->aux = model.st.state;
+  w->reg = r;
+  w->data = data;
   if (model.locked) model.last_write = in_force;  /* pending until its commit */
   return 0;
 }
 
 static unsigned err_status_now(int x) {
-  if (model.locked) finalize_upto(x - 1);
+  if (model.locked) {
+    finalize_upto(x - 1);
+    store_to(10 * x, 0);
+  }
+  const unsigned *snap = model.st.snap;
   return ((unsigned)model.sticky_reg << ERRS_REG) | ((unsigned)model.sticky_fc << ERRS_FC) |
-         ((unsigned)model.sticky_frame << ERRS_FRAME);
+         ((unsigned)model.sticky_frame << ERRS_FRAME) | (snap[CN_ERR_UNCORR] << ERRS_UNCORR) |
+         (snap[CN_ERR_COMMIT] << ERRS_COMMIT) | (snap[CN_ERR_WDOG] << ERRS_WDOG);
 }
 
 int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
   ensure_ready();
   const build_t *b = &model.build;
+  const store_t *st = &model.st;
   int x = bus_crossing(xing);
+  int t = bus_cycle(x, phase);
   /* the read data is taken the cycle after the request: on phase 9 that is after the commit */
   view_advance(&model.bus, (model.locked && phase >= 9) ? x : x - 1);
   const cfg_t *cfg = &model.bus.cfg;
@@ -1133,7 +2355,7 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
   unsigned value = 0;
   if (r.kind == K_RSVD) {
     *rdata = 0;
-    refuse(ERR_READ_RESERVED, addr);
+    refuse(ERR_READ_RESERVED, addr, t);
     return ERR_READ_RESERVED;
   }
   if (r.kind == K_RC && model.locked) finalize_upto(x - 1);
@@ -1152,7 +2374,7 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
     case R_MOD_STATE:
       for (int m = 0; m < b->modules; m++) {
         int sel = 0;
-        int quarantined = mstate_at(m, state_crossing(x, phase), &sel);
+        int quarantined = mstate_req(m, x, phase, &sel);
         value |= ((unsigned)quarantined << m) | ((unsigned)sel << (16 + m));
       }
       break;
@@ -1165,6 +2387,15 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
     case R_TRAIN_DROP_CNT: value = model.train_drop_cnt; break;
     case R_VOTER_MISMATCH_CNT: value = 0; break;  /* no upsets in the model */
     case R_CAL: value = cfg->cal[r.index][r.cell]; break;
+    case R_CTX_CMD: value = 0; break;
+    case R_CTX_STATUS: value = st->status_now; break;
+    case R_STAGE_CRC: value = st->stage_crc; break;
+    case R_CORR_CNT: value = st->snap[CN_CORR + r.index]; break;
+    case R_UNCORR_CNT: value = st->snap[CN_UNCORR + r.index]; break;
+    case R_WDOG_TRIP_CNT: value = st->snap[CN_WDOG_TRIP]; break;
+    case R_WDOG_LAST: value = st->snap[CN_WDOG_LAST]; break;
+    case R_CTX_WIN:
+    case R_STAGE_WIN: value = st->data[r.index][r.cell]; break;
     default: break;
   }
   *rdata = value;
@@ -1176,6 +2407,191 @@ int trl_model_alarm(int xing) {
   int x = bus_crossing(xing);
   view_advance(&model.bus, x - 1);
   return err_status_now(x) != 0;
+}
+
+/* ------------------------------------------------------------------ open windows */
+
+/* CTX_STATUS bits changed in cycles [lo, hi] by changes of one class (exact: the clear flags). */
+static unsigned status_diff_in(int lo, int hi, int exact) {
+  const store_t *st = &model.st;
+  unsigned diff = 0;
+  int first = st->status_log_n > STATUS_LOG ? st->status_log_n - STATUS_LOG : 0;
+  for (int i = first; i < st->status_log_n; i++) {
+    const change_t *c = &st->status_log[i % STATUS_LOG];
+    if (c->exact == exact && c->t >= lo && c->t <= hi) diff |= c->diff;
+  }
+  return diff;
+}
+
+static unsigned word_diff_in(int bank, int word, int lo, int hi) {
+  unsigned diff = 0;
+  for (int i = 0; i < CHG_LOG; i++) {
+    const change_t *c = &model.st.chg[bank][word][i];
+    if (c->t >= lo && c->t <= hi) diff |= c->diff;
+  }
+  return diff;
+}
+
+/* A window of kind covering crossing x: steps [step + from, end + to] (end NO_END: still open;
+ * end < 0: step + to). index -1 matches any. */
+static const open_window_t *window_at(int kind, int x, int from, int to, int index) {
+  for (int i = model.win_n - 1; i >= 0; i--) {
+    const open_window_t *w = &model.win[i];
+    if (w->kind != kind || (index >= 0 && w->index != index)) continue;
+    int lo = (kind == W_FORCE ? w->step / 10 : w->step) + from;
+    int hi = w->end == NO_END ? NO_END : (w->end < 0 ? w->step : w->end) + to;
+    if (x >= lo && x <= hi) return w;
+  }
+  return NULL;
+}
+
+/* Watchdog trip step open by one either side: crossings s .. s + 2. */
+static const open_window_t *wdog_window(int x, int index) {
+  for (int i = model.win_n - 1; i >= 0; i--) {
+    const open_window_t *w = &model.win[i];
+    if (w->kind == W_WDOG && (index < 0 || w->index == index) && x >= w->step && x <= w->step + 2) {
+      return w;
+    }
+  }
+  return NULL;
+}
+
+/* STAGE_CRC and CRC_WRITTEN from SWAP until the next STAGE: whether RETURN or IDLE clears them
+ * is not specified. */
+static int crc_open(int x) { return window_at(W_SWAP, x, 1, 1, -1) != NULL; }
+
+static int held_window(int x) { return window_at(W_HELD, x, 0, 1, -1) != NULL; }
+
+/* A count left open for a read in crossing x (the snapshot of crossing x, after the clears
+ * applied at its boundary). */
+static int cnt_open_at(int id, int x) {
+  const span_t *s = &model.st.cnt_open[id];
+  return s->lo >= 0 && s->lo <= 10 * x + 9 && s->hi > 10 * x;
+}
+
+unsigned int trl_model_read_care(int xing, int phase, int addr) {
+  ensure_ready();
+  if (!model.locked) return 0xFFFFFFFFu;
+  const build_t *b = &model.build;
+  int x = xing < 0 ? 0 : xing;
+  int t = 10 * x + phase;
+  int upto = t + 13 < model.now_t ? t + 13 : model.now_t;
+  store_to(upto, 1);
+  reg_t r = decode_addr(addr, b->modules);
+  unsigned care = 0xFFFFFFFFu;
+  int lo = 10 * (x - 1);
+  int hi = 10 * x + 9;
+  switch (r.id) {
+    case R_CTX_STATUS:
+      care &= ~status_diff_in(10 * x, 10 * x + 9, 0);  /* crossing resolution */
+      care &= ~status_diff_in(t, t, 1);  /* clear flags: fixed from the cycle after their edge */
+      if (crc_open(x)) care &= ~ST_CRC_WRITTEN;
+      if (wdog_window(x, -1)) care &= ~(ST_STATE | ST_TARGET | ST_RESULT);
+      if (held_window(x)) care &= ~(ST_STATE | ST_TARGET | ST_RESULT | ST_CLEAR_BUSY);
+      if (window_at(W_RESULT, x, 0, 1, -1)) care &= ~ST_RESULT;
+      if (window_at(W_FORCE, x, 0, 1, CS_NO_STATE)) care &= ~ST_STATE;
+      break;
+    case R_STAGE_CRC:
+      for (int i = 0; i < CHG_LOG; i++) {
+        const change_t *c = &model.st.crc_log[i];
+        if (c->t >= 10 * x && c->t <= 10 * x + 9) care &= ~c->diff;
+      }
+      if (crc_open(x)) care = 0;
+      break;
+    case R_CTX_WIN:
+    case R_STAGE_WIN:
+      care &= ~word_diff_in(r.index, r.cell, t - 2, t + 9);
+      if (open_in(&model.st.word_open[r.index][r.cell], t - 2, t + 9)) care = 0;
+      if (r.index == b->modules && held_window(x)) care = 0;
+      break;
+    case R_CORR_CNT:
+      if (event_in(CN_CORR + r.index, lo, hi) || cnt_open_at(CN_CORR + r.index, x)) care = 0;
+      break;
+    case R_UNCORR_CNT:
+      if (event_in(CN_UNCORR + r.index, lo, hi) || cnt_open_at(CN_UNCORR + r.index, x)) {
+        care = 0;
+      }
+      break;
+    case R_WDOG_TRIP_CNT:
+      if (event_in(CN_WDOG_TRIP, lo, hi)) care = 0;
+      break;
+    case R_WDOG_LAST:
+      if (event_in(CN_WDOG_LAST, lo, hi)) care = 0;
+      break;
+    case R_ERR_STATUS:
+      if (event_in(CN_ERR_UNCORR, lo, hi) || cnt_open_at(CN_ERR_UNCORR, x)) {
+        care &= ~(1u << ERRS_UNCORR);
+      }
+      if (event_in(CN_ERR_COMMIT, lo, hi)) care &= ~(1u << ERRS_COMMIT);
+      if (event_in(CN_ERR_WDOG, lo, hi)) care &= ~(1u << ERRS_WDOG);
+      break;
+    case R_ERR_CODE:
+      if (model.err_code_open || event_in(CN_ERR_CODE, lo, hi)) care = 0;
+      break;
+    case R_MOD_STATE: {
+      /* a SWAP..RETURN watchdog trip quarantines the target, one step either side */
+      const open_window_t *w = wdog_window(x, -1);
+      if (w && w->aux && w->index >= 0 && w->index < b->modules) {
+        care &= ~((1u << w->index) | (1u << (16 + w->index)));
+      }
+      break;
+    }
+    default: break;
+  }
+  return care;
+}
+
+/* Answer class of a write against a view: the refusal code, and for an accepted ABORT whether it
+ * was accepted in LOADING (to IDLE) or in CHECKING / ARMED (to LOADING, ABORT_CMD). */
+static int write_class(const reg_t *r, int x, unsigned data, const acc_view_t *v) {
+  int code = write_refusal(r, x, data, v);
+  if (code || r->id != R_CTX_CMD || (data & 0xFu) != OP_ABORT) return 4 * code;
+  return v->state == CS_LOADING ? 1 : 2;
+}
+
+int trl_model_write_settled(int xing, int phase, int addr, unsigned int data) {
+  ensure_ready();
+  if (!model.locked) return 1;  /* no context write is accepted before the lock */
+  const build_t *b = &model.build;
+  int x = xing < 0 ? 0 : xing;
+  int t = 10 * x + phase;
+  store_to(t, 0);
+  reg_t r = decode_addr(addr, b->modules);
+  int op = (int)(data & 0xFu);
+  int arg = (int)((data >> 8) & 0xFu);
+  if (r.kind == K_RSVD || r.kind == K_RO || r.kind == K_WIN) return 1;
+  if (r.id == R_CTX_CMD) {
+    if (op < OP_STAGE || op > OP_CLEAR) return 1;
+  } else if (r.id != R_STAGE_CRC && r.id != R_STAGE_WIN && r.id != R_ALIGN_DELAY) {
+    return 1;
+  }
+  acc_view_t live;
+  live_view(&live, x, phase);
+  int cls = write_class(&r, x, data, &live);
+  /* phase 0 of crossing x, the cycle of step x - 1: checked with that step's command applied;
+   * whether it sees the FSM's own transition (check result, SWAP, RETURN, watchdog,
+   * automatic quarantine) is not specified */
+  if (phase == 0 && x >= 1 && model.steps[(x - 1) % RING].tag == x - 1) {
+    const step_state_t *s = &model.steps[(x - 1) % RING];
+    if (write_class(&r, x, data, &s->cmd_view) != cls ||
+        write_class(&r, x, data, &s->full_view) != cls) {
+      return 0;
+    }
+    /* a QUARANTINE of the target that may be accepted before the SWAP of this step blocks it */
+    if (r.id == R_CTX_CMD && op == OP_QUARANTINE && arg == s->cmd_view.target &&
+        s->cmd_view.state == CS_ARMED && s->full_view.state == CS_SWAP) {
+      return 0;
+    }
+  }
+  if (r.id == R_CTX_CMD && op == OP_QUARANTINE) return 1;
+  if (cls == 4 * ERR_WRITE_BUSY) return 1;
+  if (wdog_window(x, r.id == R_ALIGN_DELAY ? r.index : -1)) return 0;
+  if (held_window(x) && r.id == R_CTX_CMD && (op == OP_STAGE || op == OP_CLEAR)) return 0;
+  for (int i = model.win_n - 1; i >= 0; i--) {  /* the cycle of a forced state and the next */
+    const open_window_t *w = &model.win[i];
+    if (w->kind == W_FORCE && t >= w->step && t <= w->step + 1) return 0;
+  }
+  return 1;
 }
 
 /* ------------------------------------------------------------------ packer alone */

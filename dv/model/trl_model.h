@@ -52,11 +52,13 @@ int trl_model_reg_write(int xing, int phase, int addr, unsigned int data);
 int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata);
 
 /* Test access: bank b (0..N-1 own, N staging) holds these 180 data words from now on
- * (codewords as the SECDED encoder gives them). "Now" is the newest crossing given to the model
- * (before the lock: from crossing 0); use trl_model_bank_load_at for an exact crossing. */
+ * (codewords as the SECDED encoder gives them): trl_model_bank_load_at(newest crossing given),
+ * before the lock part of the state at crossing 0. */
 void trl_model_bank_load(int bank, const unsigned int *data);
-/* Test access: flip codeword bits of bank b, word index 18 r + w, from aligned crossing xing on
- * (bit 0..38 of {check, data}); used for upset tests. */
+/* Test access: flip codeword bits of bank b, word index 18 r + w (bit 0..38 of {check, data}),
+ * at crossing resolution: the same as trl_model_bank_flip_at(xing, 0, ...) (if the model has
+ * already passed (xing, 0), at its next cycle). The scrub rules apply: a single flip is written
+ * back within a crossing, so its C flag falls on one frame of the few in flight. */
 void trl_model_bank_flip(int xing, int bank, int word, unsigned long long mask39);
 /* Test access: module state for frames of aligned crossing xing on. */
 void trl_model_module_state(int xing, int module, int quarantined, int sel_staging);
@@ -75,7 +77,7 @@ void trl_model_latents(int xing, int module, int *latents, double *reals);
 void trl_model_grants(int xing, int *length, int *overloaded, int *granted);
 
 /* The packer alone, for the trl_pack unit test: one crossing from packet descriptors, with its
- * own start s and level bits kept between calls (trl_model_pack_reset clears them).
+ * own start s and deficits D kept between calls (trl_model_pack_reset clears them).
  * Per module m: latents[12 m + n], present[12 m + n] (0/1, latent > threshold), header_only[m],
  * c_flag[m]. Fills words[LINK_WORDS]; returns 1 for a training frame (then every word is
  * TRAIN_WORD). granted[m] gets the quanta above the guarantee. */
@@ -91,8 +93,8 @@ unsigned int trl_model_image_crc(const unsigned int *data);
 
 /* ---- additions (not used by the first testbench) ---- */
 
-/* Bank b holds these 180 data words for frames of aligned crossing xing on; earlier flips of
- * the bank are overwritten. */
+/* Bank b holds these 180 data words from cycle (xing, 0) on (a backdoor deposit; frames from
+ * xing - 1 on read them whole); earlier flips of the bank are overwritten. */
 void trl_model_bank_load_at(int xing, int bank, const unsigned int *data);
 /* Module named as target by the commit state from aligned crossing xing on; -1 (after reset)
  * names none, so no frame reads the staging bank until a test sets it. */
@@ -107,6 +109,121 @@ unsigned int trl_model_crc32(const unsigned char *bytes, int count);
 /* Code value (20 bits) and activation of one cell. */
 int trl_model_code_value(int code);
 int trl_model_activation(int code, int pedestal, int gain, int shift_in);
+
+/* ---- context store operations (spec "Context store operations") ----
+ *
+ * Time: cycle (x, p) = phase p of crossing x, counted t = 10 x + p. Step k = the edge ending
+ * (k+1, 0). The context store (banks, scrub, commit and clear FSMs, module state) is simulated
+ * cycle by cycle, lazily, never past the newest time given (register accesses, flips, fast
+ * commands, inputs) except when a frame is asked for: trl_model_frame(t) and friends run it on to
+ * (t+4, 4). Deposits and backdoor state must be given before the model has passed their time
+ * (late ones are applied at its next cycle or step, with a warning).
+ *
+ * Through trl_model_reg_write / trl_model_reg_read (no new call):
+ * - CTX_CMD, STAGE_CRC, STAGE_WIN, ALIGN_DELAY writes are checked against the context state as a
+ *   read requested on the same cycle sees it; the accepted ones are in force by the register
+ *   rule: STAGE_CRC is stored when the write commits (end of phase 9, so a phase-9 read sees it);
+ *   STAGE_WIN (stored at the end of the step cycle) and CTX_CMD are applied at the step of the
+ *   crossing they are in force from, the command before the FSM's own transition. A request on
+ *   (k+1, 0), the cycle of step k, sees step k's command (so ALIGN_DELAY[m] after COMMIT m is
+ *   ALIGN_ACTIVE); the model also lets it see the FSM's own transition of step k (check result,
+ *   SWAP, RETURN, watchdog, automatic quarantine); the spec leaves that part open
+ *   (write_settled 0 where it changes the answer). No context write is
+ *   accepted before the lock (CTX_CMD CMD_REFUSED, STAGE_WIN / STAGE_CRC STAGE_CLOSED; the lock
+ *   comes after the post-reset clear). Refusal codes: lowest of RESERVED_ADDR, READ_ONLY,
+ *   ALIGN_ACTIVE, WRITE_BUSY, BANK_ACTIVE, STAGE_CLOSED, CMD_REFUSED.
+ * - CTX_STATUS, STAGE_CRC, windows: the value at the request; CLEAR_BUSY and CLEAR_DONE fixed
+ *   from the cycle after their edge, the other CTX_STATUS fields at crossing resolution (a step k
+ *   change open for reads in crossing k+1); CORR_CNT, UNCORR_CNT, WDOG_TRIP_CNT, WDOG_LAST,
+ *   ERR_STATUS bits 4..6 at crossing resolution. Mask the compare with trl_model_read_care.
+ * - commit, by the commit timing table: CHECKING checks the staging rows presented
+ *   (k+1,2)..(k+2,1); result at step k+2 (lowest of CHECK_UNCORR, CHECK_CRC, CHECK_RANGE).
+ *   ARMED: an uncorrectable staging word presented in crossing j aborts at step j (ABORT_UNCORR,
+ *   before a SWAP); otherwise SWAP at the first step j >= k+3 with BC(j) = 0 unless an ABORT or
+ *   a QUARANTINE of the target was accepted by then and is not yet applied. COPY at step j+3:
+ *   staging rows presented (j+4,1)..(j+5,0) written into m's bank a cycle later (corrected data
+ *   re-encoded, the raw codeword where uncorrectable); RETURN at j+5 (frames j+5.. read the own
+ *   bank); staging zeroing from step j+8, rows at the ends of (j+9, 0)..(j+9, 9) (or from the first
+ *   step after j+8 with the clear engine free); IDLE at the first step with the zeroing done,
+ *   j+9 (RESULT COMMITTED, or POISON_SWAPPED if an uncorrectable staging word was presented in
+ *   crossings j+1..IDLE).
+ * - clear engine: a clear starting at step s writes row r at the end of (s+1, r) (row 0 at the
+ *   step edge itself); CLEAR_BUSY from the command's step, 0 (and CLEAR_DONE 1 for CLEAR) from
+ *   (s+2, 0). STAGE, CLEAR N, RETURN: s = the command's (transition's) step. CLEAR b < N: the
+ *   first step s >= the command's step with s >= u + 4, u the last frame of b stamped
+ *   unquarantined. Write-backs to the bank are off while CLEAR_BUSY (a module clear's wait
+ *   included: left open).
+ * - scrub: row r of every bank read at the end of phase r (a flip deposited during that cycle is
+ *   seen, a hardware write at that edge is not), shown on (r+2) mod 10; the corrected words of
+ *   a row written back in one row write at the end of the next cycle unless the bank is written
+ *   in that cycle or the word was written since its read (the next read retries). Frame t reads
+ *   word (r, w) in its layer-1 view at the read (t+2, r) [w = 0; w = 17 of rows 0, 1, 8], in its
+ *   layer-2 view at (t+3, r) for r >= 3, (t+4, r) for r <= 2 [all other words]; data and C /
+ *   poison come from those reads.
+ * - automatic quarantine: an uncorrectable word presented in crossing c in the bank that m's
+ *   frame c reads (state after step c's command and transition) quarantines m at step c.
+ * - counts: CORR_CNT[b] one per row write-back; UNCORR_CNT[b] and ERR_STATUS.UNCORR once per row
+ *   found uncorrectable, at its presentation, until a clear, copy or staging write writes that
+ *   row (a presentation of a read older than that write does not count; write-backs and
+ *   backdoor loads do not re-arm the row; a write in the cycle the row is found leaves the count
+ *   open).
+ * - commit watchdog: trips at the step where the state's class (CHECKING; ARMED; SWAP..RETURN)
+ *   has been held 4, ORBIT_LEN + 16 (in force for that step's crossing), 24 steps since it was
+ *   entered; CHECKING, ARMED to LOADING with RESULT WATCHDOG; SWAP..RETURN to IDLE, target
+ *   quarantined, own select; ERR_CODE 0x20 at 0x02D4, ERR_STATUS.WDOG, WDOG_TRIP_CNT + 1,
+ *   WDOG_LAST 1 (reads and writes open one step either side). Reached only with a forced state
+ *   (trl_model_commit_force) or, for ARMED, with BC kept off 0.
+ * - left open (read_care / write_settled): a write-back due while a module clear waits (the word
+ *   and CORR_CNT of that bank); staging words and counts, CTX_STATUS and STAGE / CLEAR
+ *   commands while RETURN's zeroing waits for a module clear; STAGE_CRC and CRC_WRITTEN from SWAP
+ *   until the next STAGE. Frames cannot be masked: tests keep flips out of a bank whose module
+ *   clear is waiting.
+ * - async errors (commit codes except ABORT_CMD at 0x0080, WATCHDOG at 0x02D4) set their
+ *   ERR_STATUS bit and are captured in ERR_CODE at the step if ERR_CODE is 0. */
+
+/* Backdoor flip of codeword bits of bank b (0..N-1 own, N staging), word 18 r + w, deposited
+ * during cycle (xing, phase): seen by the read at the end of that cycle and later (a write-back
+ * of the word already under way overwrites it). */
+void trl_model_bank_flip_at(int xing, int phase, int bank, int word, unsigned long long mask39);
+
+/* Bits of the value trl_model_reg_read gave for a read requested on (xing, phase) of addr that
+ * the spec fixes (1 = compare, 0 = either value allowed). Call it once the model has been given
+ * time up to 13 cycles after the request (e.g. at the response or a crossing later); earlier
+ * calls treat events not yet given as none. All ones for registers with no open window. */
+unsigned int trl_model_read_care(int xing, int phase, int addr);
+
+/* 1 when the answer (accepted, or which refusal; for ABORT also whether from LOADING or from
+ * CHECKING / ARMED) to this write requested on (xing, phase) is fixed by the spec and the
+ * model's; 0 inside a window it leaves open: on phase 0 of crossing k+1 where step k's own
+ * transition changes the answer (a QUARANTINE of the target on the cycle of a SWAP
+ * step too), around a watchdog trip, while RETURN's zeroing waits for a module clear, on the
+ * cycle of a forced commit state and the next. Call it before trl_model_reg_write for the same
+ * request; no side effect. */
+int trl_model_write_settled(int xing, int phase, int addr, unsigned int data);
+
+/* Frame of aligned crossing xing, module m, as the model sees it: info[0] quarantined (state
+ * stamped at (xing+1, 1)), info[1] bank read (m or N for staging), info[2] corrected (any word
+ * of its views corrected), info[3] poisoned (any uncorrectable). */
+void trl_model_frame_info(int xing, int module, int *info);
+
+/* CTX_STATUS as the model leaves it at step k (its own choice inside open windows). Steps up to
+ * the newest time given. */
+unsigned int trl_model_ctx_status_at(int step);
+
+/* Aligned crossing j of the newest SWAP (m's frames read staging from frame j), -1 if none;
+ * *module gets m. */
+int trl_model_last_swap(int *module);
+
+/* Test access: two copies of u_commit.u_state written to state (CTX_STATUS STATE encoding, 0..7)
+ * during cycle (xing, phase), the same convention as trl_model_bank_flip_at: the edge ending that
+ * cycle and later see it. The first step that sees it counts as the first in the state. IDLE and
+ * LOADING behave as usual; any other value does not progress (no check, SWAP, copy, abort on an
+ * uncorrectable word or POISON_SWAPPED record) and waits for its watchdog: CHECKING 4 steps,
+ * ARMED ORBIT_LEN + 16, SWAP..RETURN and 7 24, i.e. trips at the step where that many steps have
+ * seen it. Commands still act on it (ABORT, QUARANTINE of the target). Not predicted: the one
+ * cycle of voter mismatch the write makes (VOTER_MISMATCH_CNT + 1, ERR_STATUS.VOTER); RESULT
+ * after a SWAP..RETURN trip (the table names WATCHDOG only for CHECKING and ARMED). */
+void trl_model_commit_force(int xing, int phase, int state);
 
 #ifdef __cplusplus
 }

@@ -1,5 +1,6 @@
 /* Self-test of the Trelleborg-AE reference model: CRC, SECDED, packer invariants and fairness,
- * arithmetic, bunch counter, registers and counters. Last line: "N passed, N failed". */
+ * arithmetic, bunch counter, registers and counters, context store operations (commit, check,
+ * refusals, clear, scrub and view timing, watchdog). Last line: "N passed, N failed". */
 #include <math.h>
 #include <stdio.h>
 #include <string.h>
@@ -292,7 +293,8 @@ static void test_packer_fairness(int n_mod) {
   }
 }
 
-/* Twelve saturated modules: q = 2 each crossing, two winners rotating from s. */
+/* Twelve saturated modules: q = 2 each crossing, two winners rotating from s (share 4620 each
+ * crossing, S = 27720: after six crossings every D is 0 again, so crossing 6 restarts at s = 6). */
 static void test_packer_hand(void) {
   descs_t d;
   unsigned words[MAX_WORDS];
@@ -313,8 +315,8 @@ static void test_packer_hand(void) {
       if (granted[m] != expect) ok = 0;
     }
   }
-  check(ok, "packer hand case: rotation and level bits, 12 saturated modules");
-  /* RESYNC: s = 0 and A = 0 before allocation */
+  check(ok, "packer hand case: rotation and deficits, 12 saturated modules");
+  /* RESYNC: s = 0 and D = 0 before allocation */
   trl_model_pack_frame(1, 0, 0, d.latents, d.present, d.header_only, d.c_flag, words, granted);
   check(granted[0] == 1 && granted[1] == 1 && granted[2] == 0, "packer RESYNC restarts at 0");
   /* module 0 header: module 0, BC 0, T set; keeps latents 6..11 less one: K + 1 = 5 of 12 */
@@ -322,6 +324,111 @@ static void test_packer_hand(void) {
   int pos = 16;
   unsigned sent = get_bits(words, &pos, 12);
   check(sent == 0xF80, "packer keeps the highest-ranked latents");
+}
+
+/* Deficit rule (steps 4 and 5), N = 4: module 0 in every partial round, the others entering it
+ * in turn. Even crossings: modules 0, 1, 3 want 12 latents (P = {0, 1, 3}, p = 1, share 4);
+ * odd: 0 and 2 want 12, 1 wants 11 (P = {0, 2}, p = 1, share 6); S = 12. */
+static void deficit_load(int k, descs_t *d) {
+  static const int even[4] = {12, 12, 0, 12};
+  static const int odd[4] = {12, 11, 12, 0};
+  memset(d, 0, sizeof(*d));
+  for (int m = 0; m < 4; m++) {
+    int count = (k % 2) ? odd[m] : even[m];
+    for (int n = 0; n < NUM_LATENTS; n++) {
+      d->latents[NUM_LATENTS * m + n] = 40 + n;
+      d->present[NUM_LATENTS * m + n] = n < count;
+    }
+  }
+}
+
+/* Max-min fair share of each module in one crossing (fairness measure of the packer spec). */
+static void fair_shares(const build_t *b, const descs_t *d, double *fair, int *in_p) {
+  int want[MAX_MODULES];
+  int used = 0;
+  int want_max = 0;
+  for (int m = 0; m < b->modules; m++) {
+    int count = 0;
+    for (int n = 0; n < NUM_LATENTS; n++) count += d->present[NUM_LATENTS * m + n];
+    int length = d->header_only[m] ? 16 : 28 + 6 * count;
+    want[m] = length <= b->guarantee ? 0 : count - b->keep_min;
+    used += length <= b->guarantee ? length : 28 + 6 * b->keep_min;
+    if (want[m] > want_max) want_max = want[m];
+  }
+  int q = (b->link_bits - used) / 6;
+  int level = 0;
+  int given = 0;
+  for (int l = 0; l <= want_max; l++) {
+    int sum = 0;
+    for (int m = 0; m < b->modules; m++) sum += want[m] < l ? want[m] : l;
+    if (sum > q) break;
+    level = l;
+    given = sum;
+  }
+  int n_p = 0;
+  for (int m = 0; m < b->modules; m++) n_p += want[m] > level;
+  for (int m = 0; m < b->modules; m++) {
+    in_p[m] = want[m] > level;
+    fair[m] = in_p[m] ? level + (double)(q - given) / n_p : want[m];
+  }
+}
+
+static void test_packer_deficit(void) {
+  static const int expect[8][4] = {{4, 3, 0, 3}, {3, 3, 4, 0}, {3, 3, 0, 4}, {4, 3, 3, 0},
+                                   {3, 4, 0, 3}, {3, 3, 4, 0}, {4, 3, 0, 3}, {4, 3, 3, 0}};
+  descs_t d;
+  unsigned words[MAX_WORDS];
+  int granted[MAX_MODULES];
+  int ok = 1;
+  trl_model_pack_reset(4);
+  for (int k = 0; k < 8; k++) {
+    deficit_load(k, &d);
+    trl_model_pack_frame(0, 0, k, d.latents, d.present, d.header_only, d.c_flag, words, granted);
+    for (int m = 0; m < 4; m++) ok &= granted[m] == expect[k][m];
+  }
+  check(ok, "packer deficit: largest D wins, ties in rotated order (hand case, 8 crossings)");
+  /* after crossing 2 D = (2, 8, -, -4): RESYNC makes s = 0 and D = 0, so module 0 wins */
+  trl_model_pack_reset(4);
+  for (int k = 0; k < 3; k++) {
+    deficit_load(k, &d);
+    trl_model_pack_frame(0, 0, k, d.latents, d.present, d.header_only, d.c_flag, words, granted);
+  }
+  deficit_load(0, &d);
+  trl_model_pack_frame(0, 0, 3, d.latents, d.present, d.header_only, d.c_flag, words, granted);
+  int no_resync_1 = granted[1] == 4;  /* D1 = 8 is the largest */
+  trl_model_pack_reset(4);
+  for (int k = 0; k < 3; k++) {
+    deficit_load(k, &d);
+    trl_model_pack_frame(0, 0, k, d.latents, d.present, d.header_only, d.c_flag, words, granted);
+  }
+  deficit_load(0, &d);
+  trl_model_pack_frame(1, 0, 3, d.latents, d.present, d.header_only, d.c_flag, words, granted);
+  check(no_resync_1 && granted[0] == 4 && granted[1] == 3, "packer RESYNC clears the deficits");
+  /* fairness measure over 4096 crossings (the earlier level-bit rule gave 6,138 bits here) */
+  build_t b = build_of(4);
+  double dev[MAX_MODULES] = {0};
+  int ever_p[MAX_MODULES] = {0};
+  double fair[MAX_MODULES];
+  int in_p[MAX_MODULES];
+  trl_model_pack_reset(4);
+  for (int k = 0; k < 4096; k++) {
+    deficit_load(k, &d);
+    fair_shares(&b, &d, fair, in_p);
+    trl_model_pack_frame(0, 0, k, d.latents, d.present, d.header_only, d.c_flag, words, granted);
+    for (int m = 0; m < 4; m++) {
+      dev[m] += 6.0 * (granted[m] - fair[m]);
+      ever_p[m] |= in_p[m];
+    }
+  }
+  double lo = 1e9, hi = -1e9;
+  for (int m = 0; m < 4; m++) {
+    if (!ever_p[m]) continue;
+    if (dev[m] < lo) lo = dev[m];
+    if (dev[m] > hi) hi = dev[m];
+  }
+  printf("fairness N = 4, one module in every partial round: deviation spread %.0f bits over 4096 "
+         "crossings\n", hi - lo);
+  check(hi - lo <= 100.0, "packer deficit: deviation from the fair share within 100 bits");
 }
 
 /* ------------------------------------------------------------------ full model helpers */
@@ -559,10 +666,23 @@ static void test_context(void) {
   check(latents_are(3, 0, lit, 3) && latents_are(2, 0, dark, 3) && latents_are(0, 0, dark, 3),
         "ALIGN_DELAY 2: frame 3 is arrival 1, frames 0..1 zero codes");
   check(latents_are(6, 0, lit, 3) && latents_are(7, 0, dark, 3), "TEST uses TEST_PATTERN");
+  /* flip of row 0 word 5 (layer-2 view) on (4, 0): read at the end of (4, 0), so frame 0's view
+   * shows it; written back at the end of (4, 3), later frames read it clean */
   check(header_of(3, 0) == (3u << 3), "clean bank: C clear");
-  check(header_of(4, 0) == ((4u << 3) | 1u) && latents_are(4, 0, dark, 3),
-        "single flip: corrected, C set, data intact");
-  check(header_of(8, 0) == ((8u << 3) | 3u), "double flip: poisoned, header only with Q");
+  check(header_of(0, 0) == 1u && latents_are(0, 0, dark, 3),
+        "single flip: C set on the one frame whose view reads it, data intact");
+  check(header_of(1, 0) == (1u << 3), "single flip: written back, next frame clean");
+  /* double flip of row 0 word 7 on (8, 0): frames 4.. read it (poisoned); presented in crossing
+   * 8, so module 0 is quarantined from frame 8 */
+  int info[4];
+  trl_model_frame_info(4, 0, info);
+  check(header_of(4, 0) == ((4u << 3) | 2u) && info[3] == 1 && info[0] == 0,
+        "double flip: frame 4 poisoned, header only with Q");
+  trl_model_frame_info(7, 0, info);
+  int poisoned7 = info[3] && !info[0];
+  trl_model_frame_info(8, 0, info);
+  check(poisoned7 && info[0] == 1 && header_of(8, 0) == ((8u << 3) | 2u),
+        "double flip: automatic quarantine from frame 8");
   /* module 1 follows module 0's 16-bit header-only packet */
   check(header_of(8, 16) == ((1u << 12) | (8u << 3)), "module 1 after a header-only packet");
   /* staging bank: read only when select and commit target agree */
@@ -600,11 +720,11 @@ static void test_registers(void) {
   check(rdata == 0, "FC_STATUS unlocked");
   check(trl_model_reg_write(-1, 0, 0x0000, 1) == 0x02, "write to ID refused READ_ONLY");
   check(trl_model_reg_write(-1, 0, 0x0030, 1) == 0x01, "write to a reserved address");
-  check(trl_model_reg_write(-1, 0, 0x0080, 1) == 0x01, "write to CTX_CMD (not yet built)");
+  check(trl_model_reg_write(-1, 0, 0x0080, 0x0F) == 0x09, "CTX_CMD with an undefined op");
   check(trl_model_reg_write(-1, 0, 0x0110, 1) == 0x01, "ALIGN_DELAY of module 4 in N = 4");
   trl_model_reg_read(-1, 0, 0x001C, &rdata);
   check(rdata == 0x00000002u, "ERR_CODE keeps the first refusal");
-  check(trl_model_reg_read(-1, 0, 0x0084, &rdata) == 0x0A && rdata == 0, "read reserved");
+  check(trl_model_reg_read(-1, 0, 0x0090, &rdata) == 0x0A && rdata == 0, "read reserved");
   trl_model_reg_read(-1, 0, 0x0018, &rdata);
   check(rdata == 1u && trl_model_alarm(-1), "ERR_STATUS.REG and alarm");
   trl_model_reg_write(-1, 0, 0x001C, 0);
@@ -696,6 +816,852 @@ static void test_registers(void) {
   }
 }
 
+/* ------------------------------------------------------------------ context store operations */
+
+#define A_CTRL 0x0008
+#define A_ORBIT_LEN 0x000C
+#define A_BCR_VALUE 0x0010
+#define A_ERR_STATUS 0x0018
+#define A_ERR_CODE 0x001C
+#define A_MOD_STATE 0x0024
+#define A_CTX_CMD 0x0080
+#define A_CTX_STATUS 0x0084
+#define A_STAGE_CRC 0x0088
+#define A_ALIGN_DELAY(m) (0x0100 + 4 * (m))
+#define A_CORR_CNT(b) (0x0240 + 4 * (b))
+#define A_UNCORR_CNT(b) (0x0280 + 4 * (b))
+#define A_WDOG_TRIP_CNT 0x02D0
+#define A_WDOG_LAST 0x02D4
+#define A_CTX_WIN(b, w) (0x4000 + 0x400 * (b) + 4 * (w))
+#define A_STAGE_WIN(w) (0x7C00 + 4 * (w))
+#define CMD(op, arg) ((unsigned)(op) | ((unsigned)(arg) << 8))
+#define STAGE 1
+#define COMMIT 2
+#define ABORT 3
+#define QUARANTINE 4
+#define CLEAR 5
+#define S_IDLE 0
+#define S_LOADING 1
+#define S_CHECKING 2
+#define S_ARMED 3
+#define S_SWAP 4
+#define S_COPY 5
+#define S_RETURN 6
+#define ST_CLEAR_BUSY (1u << 9)
+#define ST_CLEAR_DONE (1u << 10)
+#define ST_CLEAR_FLAGS_T (ST_CLEAR_BUSY | ST_CLEAR_DONE)
+#define ZERO_IMAGE_CRC 0xFF5EF1A9u /* zlib.crc32 of 720 zero bytes */
+#define N4 4
+#define STAGING 4
+
+static int cx;            /* newest crossing given to the model */
+static int cx_bcr_every;  /* a BCR every this many crossings, 0 none */
+static int cx_codes1;     /* module 1 sees cell 0 = 10 in every arrival */
+
+static void cx_drive(int x) {
+  int zero[NUM_CELLS];
+  int lit[NUM_CELLS];
+  memset(zero, 0, sizeof(zero));
+  memset(lit, 0, sizeof(lit));
+  lit[0] = 10;
+  for (int m = 0; m < N4; m++) trl_model_input(x, m, (m == 1 && cx_codes1) ? lit : zero, 0xFF);
+}
+
+/* Reset, registers before the lock by the caller, then cx_lock. */
+static void cx_reset(void) {
+  trl_model_reset(N4);
+  cx_bcr_every = 0;
+  cx_codes1 = 0;
+  cx = -1;
+}
+
+static void cx_to(int x) {
+  while (cx < x) {
+    cx++;
+    int code = (cx > 0 && cx_bcr_every && cx % cx_bcr_every == 0) ? 0xAA : 0xA5;
+    trl_model_fc(cx, code);
+    cx_drive(cx);
+  }
+}
+
+static int wr(int x, int p, int addr, unsigned data) {
+  cx_to(x);
+  return trl_model_reg_write(x, p, addr, data);
+}
+
+static unsigned rd(int x, int p, int addr) {
+  unsigned v = 0;
+  cx_to(x);
+  trl_model_reg_read(x, p, addr, &v);
+  return v;
+}
+
+static unsigned care_of(int x, int p, int addr) {
+  cx_to(x + 2);  /* the model given time past the response */
+  return trl_model_read_care(x, p, addr);
+}
+
+static int st_state(unsigned v) { return (int)(v & 7u); }
+static int st_result(unsigned v) { return (int)((v >> 16) & 0xFFu); }
+
+static void frame_info_at(int t, int m, int *info) {
+  cx_to(t + 6);
+  trl_model_frame_info(t, m, info);
+}
+
+/* A commit of the zero image to module m: STAGE at x, STAGE_CRC at x + 2, COMMIT at x + 3
+ * (step x + 3, ARMED at step x + 5). */
+static void zero_commit(int x, int m) {
+  wr(x, 1, A_CTX_CMD, CMD(STAGE, m));
+  wr(x + 2, 1, A_STAGE_CRC, ZERO_IMAGE_CRC);
+  wr(x + 3, 1, A_CTX_CMD, CMD(COMMIT, m));
+}
+
+/* One range-check case: zero image with word = value, correct CRC; returns 0 for a pass
+ * (ARMED, then aborted) or the failure code. Ten crossings from *x. */
+static int range_case(int *x, int word, unsigned value) {
+  int k = *x;
+  unsigned image[IMAGE_WORDS];
+  memset(image, 0, sizeof(image));
+  image[word] = value;
+  wr(k, 1, A_CTX_CMD, CMD(STAGE, 0));
+  wr(k + 2, 1, A_STAGE_WIN(word), value);
+  wr(k + 3, 1, A_STAGE_CRC, trl_model_image_crc(image));
+  wr(k + 4, 1, A_CTX_CMD, CMD(COMMIT, 0));
+  unsigned v = rd(k + 8, 5, A_CTX_STATUS);
+  *x = k + 10;
+  if (st_state(v) == S_ARMED) {
+    wr(k + 8, 6, A_CTX_CMD, CMD(ABORT, 0));
+    return 0;
+  }
+  return st_state(v) == S_LOADING ? st_result(v) : -1;
+}
+
+static void test_ctx_crc(void) {
+  unsigned image[IMAGE_WORDS];
+  memset(image, 0, sizeof(image));
+  check(trl_model_image_crc(image) == ZERO_IMAGE_CRC, "image CRC: zero image (zlib)");
+  image[0] = 1;
+  check(trl_model_image_crc(image) == 0xB62A3F2Du, "image CRC: word 0 = 1 (zlib)");
+  memset(image, 0, sizeof(image));
+  image[179] = 0x80000000u;
+  check(trl_model_image_crc(image) == 0x12E67289u, "image CRC: MSB of word 179 (zlib)");
+  memset(image, 0, sizeof(image));
+  image[18 * 3 + 5] = 0x12345678u;
+  image[17] = 0xBEEFu;
+  check(trl_model_image_crc(image) == 0xAC0671DEu, "image CRC: two words, little-endian (zlib)");
+}
+
+/* Check results, CRC and range boundaries, refusal codes. */
+static void test_ctx_check(void) {
+  unsigned v;
+  cx_reset();
+  check(trl_model_write_settled(-1, 0, A_CTX_CMD, CMD(STAGE, 0)) == 1 &&
+            trl_model_reg_write(-1, 0, A_CTX_CMD, CMD(STAGE, 0)) == 0x09 &&
+            trl_model_write_settled(-1, 0, A_STAGE_WIN(0), 1) == 1 &&
+            trl_model_reg_write(-1, 0, A_STAGE_WIN(0), 1) == 0x08 &&
+            trl_model_reg_write(-1, 0, A_STAGE_CRC, 1) == 0x08 &&
+            trl_model_write_settled(-1, 0, A_CTRL, 1) == 1,
+        "no context write accepted before the lock: CMD_REFUSED, STAGE_CLOSED");
+  trl_model_reg_write(-1, 0, A_ERR_CODE, 0);
+  trl_model_reg_write(-1, 0, A_ERR_STATUS, 1);
+  cx_to(0);
+  check(rd(1, 0, A_CTX_STATUS) == 0 && rd(1, 1, A_ERR_STATUS) == 0,
+        "refused before the lock: nothing staged, refusal cleared");
+  /* CRC never written */
+  wr(2, 1, A_CTX_CMD, CMD(STAGE, 0));
+  wr(4, 1, A_CTX_CMD, CMD(COMMIT, 0));
+  /* COMMIT requested in crossing 4: step 4 at the end of (5, 0), an event of crossing 5 */
+  check(st_state(rd(4, 4, A_CTX_STATUS)) == S_LOADING &&
+            trl_model_read_care(4, 4, A_CTX_STATUS) == 0xFFFFFFFFu,
+        "CTX_STATUS exact before the step's crossing");
+  v = rd(5, 4, A_CTX_STATUS);
+  check((trl_model_read_care(5, 4, A_CTX_STATUS) & 3u) == 0, "CTX_STATUS open in the step's crossing");
+  v = rd(6, 4, A_CTX_STATUS);
+  check(st_state(v) == S_CHECKING && ((v >> 4) & 0xFu) == 0 && !((v >> 8) & 1u) &&
+            trl_model_read_care(6, 4, A_CTX_STATUS) == 0xFFFFFFFFu,
+        "COMMIT: CHECKING from step k, CRC_WRITTEN 0, exact a crossing later");
+  cx_to(7);
+  check(trl_model_write_settled(7, 0, A_CTX_CMD, CMD(ABORT, 0)) == 0 &&
+            trl_model_write_settled(7, 0, A_CTX_CMD, CMD(QUARANTINE, 1)) == 1,
+        "phase 0 after a failing check: ABORT from CHECKING or from LOADING, open");
+  cx_to(8);
+  check((trl_model_read_care(7, 3, A_CTX_STATUS) & 3u) == 0,
+        "CTX_STATUS in the crossing of the result step open");
+  v = rd(8, 3, A_CTX_STATUS);
+  check(st_state(v) == S_LOADING && st_result(v) == 0x11, "CHECK_CRC when STAGE_CRC not written");
+  check(rd(8, 4, A_ERR_CODE) == (0x11u | (0x0080u << 16)), "ERR_CODE: CHECK_CRC at 0x0080");
+  check((rd(8, 5, A_ERR_STATUS) >> 5) & 1u, "ERR_STATUS.COMMIT");
+  /* wrong CRC, then the right one */
+  wr(9, 1, A_STAGE_CRC, 0x12345678u);
+  check(rd(9, 8, A_STAGE_CRC) == 0 && rd(9, 9, A_STAGE_CRC) == 0x12345678u,
+        "STAGE_CRC in force by the register rule: old on phase 8, new on phase 9");
+  v = rd(10, 0, A_CTX_STATUS);
+  check(((v >> 8) & 1u) && rd(10, 1, A_STAGE_CRC) == 0x12345678u, "STAGE_CRC sets CRC_WRITTEN");
+  wr(10, 2, A_CTX_CMD, CMD(COMMIT, 0));
+  check(st_result(rd(14, 0, A_CTX_STATUS)) == 0x11, "CHECK_CRC on a CRC mismatch");
+  wr(14, 1, A_ERR_CODE, 0);
+  wr(15, 1, A_ERR_STATUS, 1u << 5);
+  wr(16, 1, A_STAGE_CRC, ZERO_IMAGE_CRC);
+  wr(17, 1, A_CTX_CMD, CMD(COMMIT, 0));
+  check(wr(18, 2, A_ALIGN_DELAY(0), 3) == 0x03, "ALIGN_DELAY refused during CHECKING of m");
+  check(wr(19, 2, A_ALIGN_DELAY(1), 3) == 0, "ALIGN_DELAY of another quarantined module");
+  check(st_state(rd(21, 0, A_CTX_STATUS)) == S_ARMED, "zero image with its zlib CRC: ARMED");
+  check(wr(21, 2, A_ALIGN_DELAY(0), 3) == 0x03, "ALIGN_DELAY refused while ARMED");
+  wr(22, 2, A_CTX_CMD, CMD(ABORT, 0));
+  v = rd(24, 0, A_CTX_STATUS);
+  check(st_state(v) == S_LOADING && st_result(v) == 0x13, "ABORT from ARMED: LOADING, ABORT_CMD");
+  check(rd(24, 1, A_ERR_CODE) == (0x03u | (0x0100u << 16)) && !((rd(24, 2, A_ERR_STATUS) >> 5) & 1u),
+        "ABORT_CMD sets neither ERR_CODE nor ERR_STATUS.COMMIT");
+  check(wr(24, 3, A_ALIGN_DELAY(0), 5) == 0, "ALIGN_DELAY again in LOADING");
+  /* uncorrectable staging word in the check pass (rows read in crossing k + 1) */
+  wr(25, 1, A_CTX_CMD, CMD(COMMIT, 0));
+  cx_to(26);
+  trl_model_bank_flip_at(26, 0, STAGING, 18 * 5 + 3, 0x3ULL);
+  v = rd(28, 5, A_CTX_STATUS);
+  check(st_state(v) == S_LOADING && st_result(v) == 0x10, "CHECK_UNCORR beats a right CRC");
+  check(rd(28, 6, A_UNCORR_CNT(STAGING)) == 1, "UNCORR_CNT of staging");
+  check(rd(29, 0, A_STAGE_WIN(18 * 5 + 3)) == 0x3u, "window: data as stored where uncorrectable");
+
+  /* range check boundaries, through full commits */
+  int x = 30;
+  static const struct {
+    int word;
+    unsigned value;
+    int fails;
+    const char *what;
+  } cases[] = {
+      {0, 0x21u, 0, "weight -31"},
+      {0, 0x1Fu << 18, 0, "weight 31, slot 3"},
+      {0, 0x20u << 6, 1, "weight -32"},
+      {18 * 2 + 7, 0x20u << 24, 1, "layer-2 weight -32, slot 4"},
+      {0, 1u << 24, 1, "slot 4 of word 0"},
+      {18 * 9, 1u, 1, "row 9 word 0"},
+      {18 * 4 + 5, 1u << 30, 1, "bit 30 of a weight word"},
+      {17, 0x3FFFu, 0, "bias 16383"},
+      {17, 0xC000u, 0, "bias -16384"},
+      {17, 0x4000u, 1, "bias 16384"},
+      {18 * 7 + 17, 0xBFFFu << 16, 1, "bias -16385 (upper half)"},
+      {18 * 8 + 17, 0xFFu, 0, "SHIFT_L1 and SHIFT_L2 15"},
+      {18 * 8 + 17, 0x100u, 1, "bit 8 of parameter word 8"},
+      {18 * 9 + 17, 0x3Fu, 0, "THRESHOLD 63"},
+      {18 * 9 + 17, 0x40u, 1, "bit 6 of parameter word 9"},
+      {18 * 7 + 16, 1u << 6, 0, "lane 76 at row 7"},
+      {18 * 8 + 16, 1u << 6, 1, "lane 76 at row 8"},
+      {18 * 9 + 16, 1u << 6, 1, "lane 76 at row 9"},
+      {18 * 0 + 16, 1u << 12, 1, "lane 77 at row 0"},
+      {18 * 5 + 16, 1u << 24, 1, "lane 79 at row 5"},
+      {18 * 9 + 16, 0x1Fu, 0, "lane 75 at row 9"},
+  };
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    char what[96];
+    int code = range_case(&x, cases[i].word, cases[i].value);
+    sprintf(what, "range check: %s %s", cases[i].what, cases[i].fails ? "fails" : "passes");
+    check(code == (cases[i].fails ? 0x12 : 0), what);
+  }
+
+  /* refusals, in LOADING with target 0 */
+  wr(x, 1, A_ERR_CODE, 0);
+  x += 2;
+  check(wr(x, 1, A_CTX_CMD, CMD(COMMIT, 1)) == 0x09, "COMMIT of another module refused");
+  check(wr(x, 2, A_CTX_CMD, CMD(STAGE, 4)) == 0x09, "STAGE m = N refused");
+  check(wr(x, 3, A_CTX_CMD, CMD(CLEAR, 5)) == 0x09, "CLEAR b > N refused");
+  check(wr(x, 4, A_CTX_CMD, 0) == 0x09 && wr(x, 5, A_CTX_CMD, 6) == 0x09,
+        "CTX_CMD ops 0 and 6 refused");
+  check(rd(x, 6, A_ERR_CODE) == (0x09u | (0x0080u << 16)), "ERR_CODE: CMD_REFUSED at 0x0080");
+  check(wr(x, 7, A_CTX_WIN(1, 3), 1) == 0x07, "CTX_WIN write: BANK_ACTIVE");
+  check(wr(x, 8, A_CTX_WIN(1, 180), 1) == 0x01 && wr(x, 8, A_CTX_WIN(4, 0), 1) == 0x01 &&
+            wr(x, 8, A_STAGE_WIN(180), 1) == 0x01,
+        "window word 180 and bank N reserved");
+  check(wr(x, 9, A_CTX_STATUS, 1) == 0x02 && wr(x, 9, A_WDOG_LAST, 1) == 0x02,
+        "CTX_STATUS, WDOG_LAST read-only");
+  unsigned rdata = 5;
+  check(trl_model_reg_read(x, 9, A_CTX_CMD, &rdata) == 0 && rdata == 0, "CTX_CMD reads 0");
+  x++;
+  check(wr(x, 1, A_STAGE_WIN(7), 0x55u) == 0, "STAGE_WIN in LOADING");
+  check(wr(x, 3, A_CTX_WIN(1, 3), 1) == 0x04, "WRITE_BUSY before BANK_ACTIVE");
+  check(rd(x + 2, 0, A_STAGE_WIN(7)) == 0x55u, "STAGE_WIN read back");
+  x += 2;
+  trl_model_module_state(x, 2, 0, 0);
+  check(wr(x, 4, A_CTX_CMD, CMD(CLEAR, 2)) == 0x09, "CLEAR of an active module refused");
+  x++;
+  wr(x, 1, A_CTX_CMD, CMD(ABORT, 0));
+  check(st_state(rd(x + 1, 2, A_CTX_STATUS)) == S_IDLE, "ABORT from LOADING: IDLE");
+  x += 2;
+  check(wr(x, 1, A_CTX_CMD, CMD(ABORT, 0)) == 0x09, "ABORT in IDLE refused");
+  check(wr(x, 2, A_CTX_CMD, CMD(COMMIT, 0)) == 0x09, "COMMIT in IDLE refused");
+  check(wr(x, 3, A_STAGE_WIN(0), 1) == 0x08 && wr(x, 4, A_STAGE_CRC, 1) == 0x08,
+        "staging writes outside LOADING: STAGE_CLOSED");
+  check(wr(x, 5, A_CTX_CMD, CMD(STAGE, 3)) == 0, "STAGE in IDLE");
+  /* step x: row r zeroed at the end of (x+1, r), CLEAR_BUSY 0 from (x+2, 0) */
+  cx_to(x + 1);
+  check(trl_model_write_settled(x + 1, 0, A_STAGE_WIN(0), 1) == 1 &&
+            trl_model_write_settled(x + 1, 0, A_CTX_CMD, CMD(COMMIT, 3)) == 1 &&
+            trl_model_write_settled(x + 1, 0, A_CTX_CMD, CMD(QUARANTINE, 2)) == 1,
+        "phase 0 after the STAGE step: checked with the command applied");
+  check(wr(x + 1, 3, A_STAGE_WIN(0), 1) == 0x08, "STAGE_WIN while staging is zeroed");
+  check(wr(x + 1, 4, A_CTX_CMD, CMD(COMMIT, 3)) == 0x09, "COMMIT while staging is zeroed");
+  unsigned zeroing = rd(x + 1, 5, A_CTX_STATUS);
+  check(trl_model_write_settled(x + 1, 9, A_STAGE_WIN(0), 1) == 1 &&
+            trl_model_write_settled(x + 2, 0, A_STAGE_WIN(0), 1) == 1,
+        "write_settled around the zeroing after STAGE: busy to (x+1, 9), free from (x+2, 0)");
+  check(wr(x + 2, 0, A_STAGE_WIN(0), 1) == 0, "STAGE_WIN from (s+2, 0)");
+  check((zeroing & ST_CLEAR_BUSY) && (care_of(x + 1, 5, A_CTX_STATUS) & ST_CLEAR_BUSY) &&
+            !(care_of(x + 1, 0, A_CTX_STATUS) & ST_CLEAR_BUSY) &&
+            !(care_of(x + 1, 9, A_CTX_STATUS) & ST_CLEAR_BUSY) &&
+            (care_of(x + 2, 0, A_CTX_STATUS) & ST_CLEAR_BUSY),
+        "CLEAR_BUSY fixed from the cycle after the step, 0 from (s+2, 0); open on the edges' cycles");
+  check((rd(x + 3, 5, A_CTX_STATUS) & 0xFFFFu) == (1u | (3u << 4)),
+        "STAGE m: LOADING, TARGET m, CRC_WRITTEN 0, no clear");
+  x += 4;
+  wr(x, 1, A_STAGE_CRC, 0);
+  wr(x + 1, 1, A_CTX_CMD, CMD(COMMIT, 3));
+  x += 3;
+  check(wr(x, 1, A_CTX_CMD, CMD(STAGE, 1)) == 0x09 && wr(x, 2, A_STAGE_WIN(0), 1) == 0x08 &&
+            wr(x, 3, A_STAGE_CRC, 1) == 0x08 && wr(x, 4, A_CTX_CMD, CMD(CLEAR, 4)) == 0x09 &&
+            wr(x, 5, A_CTX_CMD, CMD(CLEAR, 3)) == 0x09 && wr(x, 6, A_CTX_CMD, CMD(COMMIT, 3)) == 0x09,
+        "refusals in CHECKING");
+}
+
+/* A whole commit of a real context; SWAP crossing against BC; release; copy; IDLE. */
+static void test_ctx_commit(void) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  int info[4];
+  small_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  cx_codes1 = 1;
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 20);
+  cx_to(0);
+  wr(2, 3, A_CTX_CMD, CMD(STAGE, 1));
+  cx_to(3);
+  check(trl_model_write_settled(3, 0, A_STAGE_WIN(0), 3) == 1,
+        "a write on phase 0 after a command's step: settled, the command applied");
+  int x = 4;
+  for (int w = 0; w < IMAGE_WORDS; w++) {
+    if (!image[w]) continue;
+    wr(x++, 1, A_STAGE_WIN(w), image[w]);
+  }
+  wr(x++, 1, A_STAGE_CRC, trl_model_image_crc(image));
+  int k = x;
+  wr(k, 2, A_CTX_CMD, CMD(COMMIT, 1));
+  int j = ((k + 3 + 19) / 20) * 20;  /* first orbit boundary at or after k + 3 */
+  cx_to(k + 1);
+  check(trl_model_write_settled(k + 1, 0, A_ALIGN_DELAY(1), 2) == 1 &&
+            wr(k + 1, 0, A_ALIGN_DELAY(1), 2) == 0x03,
+        "ALIGN_DELAY[m] on phase 0 after COMMIT m: ALIGN_ACTIVE");
+  wr(k + 1, 1, A_ERR_CODE, 0);
+  unsigned v_checking = rd(k + 2, 5, A_CTX_STATUS);
+  wr(k + 2, 6, A_ERR_STATUS, 1);
+  cx_to(k + 3);
+  check(trl_model_write_settled(k + 3, 0, A_CTX_CMD, CMD(ABORT, 0)) == 1 &&
+            trl_model_write_settled(k + 3, 0, A_CTX_CMD, CMD(COMMIT, 1)) == 1,
+        "phase 0 after a passing check: ABORT and COMMIT answered alike either way");
+  check(st_state(v_checking) == S_CHECKING && st_state(rd(k + 4, 5, A_CTX_STATUS)) == S_ARMED,
+        "commit of a real image: CHECKING, then ARMED at step k + 2");
+  int m = -1;
+  check(rd(j, 5, A_CTX_STATUS) == (S_ARMED | (1u << 4) | (1u << 8)) &&
+            trl_model_last_swap(&m) == -1,
+        "ARMED until the orbit boundary");
+  /* the steps after SWAP, by the commit timing table; reads in time order, masks at the end */
+  cx_to(j + 1);
+  check((rd(j + 1, 3, A_MOD_STATE) & 0x20002u) == 0x20000u, "SWAP: released, staging select");
+  check(trl_model_last_swap(&m) == j && m == 1, "SWAP at the first orbit boundary j >= k + 3");
+  static const struct {
+    int dx, p, state, busy;
+  } seq[] = {{2, 5, S_SWAP, 0},   {3, 9, S_SWAP, 0},   {5, 0, S_COPY, 0},  {5, 9, S_COPY, 0},
+             {7, 0, S_RETURN, 0}, {9, 1, S_RETURN, 1}, {9, 8, S_RETURN, 1}};
+  enum { SEQ_N = sizeof(seq) / sizeof(seq[0]) };
+  unsigned seq_v[SEQ_N];
+  int row5 = 18 * 5 + 3;  /* m's row 5: copied at the end of (j+4, 8) */
+  int si = 0;
+  seq_v[si] = rd(j + seq[si].dx, seq[si].p, A_CTX_STATUS);
+  si++;
+  unsigned win_before = rd(j + 3, 2, A_CTX_WIN(1, 0));  /* row 0 copied at the end of (j+4, 3) */
+  trl_model_bank_flip_at(j + 3, 5, 1, row5, 1ULL << 7);  /* written back at the end of (j+3, 8) */
+  seq_v[si] = rd(j + seq[si].dx, seq[si].p, A_CTX_STATUS);
+  si++;
+  trl_model_bank_flip_at(j + 4, 5, 1, row5, 1ULL << 7);  /* write-back due with the copy row */
+  unsigned copy_open = rd(j + 4, 5, A_CTX_STATUS);
+  unsigned win_after = rd(j + 4, 6, A_CTX_WIN(1, 0));
+  for (; si < 4; si++) seq_v[si] = rd(j + seq[si].dx, seq[si].p, A_CTX_STATUS);
+  unsigned sel_copy = rd(j + 5, 9, A_MOD_STATE);
+  int stage_in_copy = trl_model_write_settled(j + 5, 9, A_CTX_CMD, CMD(STAGE, 0));
+  unsigned sel_return = rd(j + 6, 0, A_MOD_STATE);
+  for (; si < SEQ_N; si++) seq_v[si] = rd(j + seq[si].dx, seq[si].p, A_CTX_STATUS);
+  int stage_idle0 = trl_model_write_settled(j + 10, 0, A_CTX_CMD, CMD(STAGE, 0));
+  int stage_idle1 = trl_model_write_settled(j + 10, 1, A_CTX_CMD, CMD(STAGE, 0));
+  unsigned idle_busy = rd(j + 10, 1, A_CTX_STATUS);
+  unsigned idle = rd(j + 11, 1, A_CTX_STATUS);
+  unsigned corr_m = rd(j + 11, 2, A_CORR_CNT(1));
+  unsigned row5_v = rd(j + 11, 3, A_CTX_WIN(1, row5));
+  int seq_ok = 1;
+  for (si = 0; si < SEQ_N; si++) {
+    unsigned care = care_of(j + seq[si].dx, seq[si].p, A_CTX_STATUS);
+    if (st_state(seq_v[si]) != seq[si].state || ((seq_v[si] >> 4) & 0xFu) != 1u ||
+        !!(seq_v[si] & ST_CLEAR_BUSY) != seq[si].busy || care != ~(1u << 8)) {
+      seq_ok = 0;
+    }
+  }
+  check(seq_ok, "SWAP; COPY from j + 3; RETURN from j + 5; zeroing busy from j + 8, exact");
+  check(st_state(copy_open) == S_COPY &&
+            (care_of(j + 4, 5, A_CTX_STATUS) & (S_SWAP ^ S_COPY)) == 0 &&
+            (care_of(j + 6, 5, A_CTX_STATUS) & (S_COPY ^ S_RETURN)) == 0 &&
+            !(care_of(j + 9, 0, A_CTX_STATUS) & ST_CLEAR_BUSY),
+        "state open in the crossing of its step, CLEAR_BUSY on the cycle of its edge");
+  check(win_before == 0 && care_of(j + 3, 2, A_CTX_WIN(1, 0)) == 0xFFFFFFFFu &&
+            win_after == image[0] && care_of(j + 4, 6, A_CTX_WIN(1, 0)) == 0xFFFFFFFFu,
+        "copy: staging row 0 presented (j+4, 2), in m's bank from the end of (j+4, 3)");
+  check((sel_copy & 0x20000u) && !(sel_return & 0x20000u) &&
+            care_of(j + 6, 0, A_MOD_STATE) == 0xFFFFFFFFu,
+        "MOD_STATE: own select from step j + 5");
+  check(stage_in_copy == 1 && stage_idle0 == 0 && stage_idle1 == 1,
+        "STAGE: refused in COPY; open on the IDLE step's cycle; settled after");
+  check(!(idle_busy & ST_CLEAR_BUSY) && (care_of(j + 10, 1, A_CTX_STATUS) & ST_CLEAR_BUSY) &&
+            !(care_of(j + 10, 1, A_CTX_STATUS) & (S_RETURN ^ S_IDLE)),
+        "last zero row at the end of (j+9, 9): CLEAR_BUSY 0 after it, IDLE at step j + 9");
+  check((idle & care_of(j + 11, 1, A_CTX_STATUS)) == (0x01u << 16) &&
+            care_of(j + 11, 1, A_CTX_STATUS) == ~(1u << 8),
+        "IDLE at step j + 9: RESULT COMMITTED, TARGET 0 (CRC_WRITTEN left open)");
+  check(corr_m == 1 && care_of(j + 11, 2, A_CORR_CNT(1)) == 0xFFFFFFFFu && row5_v == image[row5],
+        "m's write-backs off while the copy writes its bank; the copy overwrites the flip");
+  frame_info_at(j - 1, 1, info);
+  int before = info[1] == 1 && info[0] == 1;
+  frame_info_at(j, 1, info);
+  check(before && info[1] == STAGING && info[0] == 0, "frame j reads staging, frame j - 1 its own");
+  static const int lit[3] = {8, 9, 2};
+  static const int off[3] = {0, 0, 0};
+  check(latents_are(j, 1, lit, 3) && latents_are(j - 1, 1, off, 3),
+        "the new context from frame j on");
+  frame_info_at(j + 4, 1, info);
+  int staging4 = info[1] == STAGING;
+  frame_info_at(j + 5, 1, info);
+  check(staging4 && info[1] == 1 && info[0] == 0 && latents_are(j + 5, 1, lit, 3),
+        "frames j .. j + 4 read staging, frame j + 5 the copy in its own bank");
+  cx_to(j + 20);
+  check(latents_are(j + 14, 1, lit, 3), "own bank holds the copy after RETURN");
+  check(rd(j + 20, 1, A_CTX_WIN(1, 0)) == image[0] && rd(j + 20, 2, A_CTX_WIN(1, 18 * 2 + 17)) ==
+                                                           image[18 * 2 + 17],
+        "CTX_WIN shows the copy");
+  check(rd(j + 20, 3, A_STAGE_WIN(0)) == 0, "staging zeroed before RETURN ends");
+  check((rd(j + 20, 4, A_MOD_STATE) & 0x20002u) == 0 &&
+            (trl_model_read_care(j + 20, 4, A_MOD_STATE) & 0x20000u),
+        "MOD_STATE: released, own select");
+  check(rd(j + 20, 5, A_ERR_STATUS) == 0, "a clean commit raises nothing");
+}
+
+/* SWAP crossing against BC, blocking by ABORT / QUARANTINE, ABORT_UNCORR, POISON_SWAPPED. */
+static void test_ctx_swap(void) {
+  int m = -1;
+  int info[4];
+  unsigned v;
+  /* COMMIT at step 7 with ORBIT_LEN 10: BC(10) = 0 = k + 3: SWAP at 10 */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(4, 2);
+  cx_to(12);
+  check(trl_model_last_swap(&m) == 10 && m == 2, "SWAP at k + 3 when BC(k + 3) = 0");
+  /* COMMIT at step 8: BC(10) = 0 is k + 2: no SWAP there, next boundary 20 */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);
+  cx_to(12);
+  check(trl_model_last_swap(&m) == -1, "no SWAP at k + 2");
+  cx_to(22);
+  check(trl_model_last_swap(&m) == 20, "SWAP at the next boundary");
+  check(trl_model_write_settled(21, 0, A_CTX_CMD, CMD(ABORT, 0)) == 0,
+        "ABORT on phase 0 right after the SWAP step: open");
+  check(trl_model_write_settled(21, 0, A_CTX_CMD, CMD(QUARANTINE, 2)) == 0 &&
+            trl_model_write_settled(21, 0, A_CTX_CMD, CMD(QUARANTINE, 1)) == 1 &&
+            trl_model_write_settled(21, 1, A_CTX_CMD, CMD(ABORT, 0)) == 1,
+        "QUARANTINE of the target on the SWAP step's cycle open; others settled");
+  /* ABORT accepted at (19, 9), in force from 20: SWAP at 20 blocked, LOADING at step 20 */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);
+  check(wr(19, 9, A_CTX_CMD, CMD(ABORT, 0)) == 0, "ABORT while ARMED");
+  v = rd(22, 0, A_CTX_STATUS);
+  check(trl_model_last_swap(&m) == -1 && st_state(v) == S_LOADING && st_result(v) == 0x13,
+        "ABORT blocks the SWAP at its boundary");
+  /* QUARANTINE of the target, module released: blocked, ABORT_QUAR, quarantined from frame 21 */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  trl_model_module_state(0, 2, 0, 0);
+  cx_to(0);
+  zero_commit(5, 2);
+  wr(19, 9, A_CTX_CMD, CMD(QUARANTINE, 2));
+  v = rd(22, 0, A_CTX_STATUS);
+  check(trl_model_last_swap(&m) == -1 && st_state(v) == S_LOADING && st_result(v) == 0x14,
+        "QUARANTINE of the target blocks the SWAP: ABORT_QUAR");
+  check(rd(22, 1, A_ERR_CODE) == (0x14u | (0x0080u << 16)) && ((rd(22, 2, A_ERR_STATUS) >> 5) & 1u),
+        "ABORT_QUAR: ERR_CODE, ERR_STATUS.COMMIT");
+  frame_info_at(19, 2, info);
+  int q19 = info[0];
+  frame_info_at(20, 2, info);
+  check(!q19 && info[0] == 1, "QUARANTINE in force from 20: frames from 20 quarantined");
+  /* ABORT_UNCORR: uncorrectable staging word presented in crossing 17 while ARMED */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);
+  cx_to(17);
+  trl_model_bank_flip_at(17, 0, STAGING, 18 * 1 + 0, 0x5ULL);
+  v = rd(19, 0, A_CTX_STATUS);
+  cx_to(22);
+  check(trl_model_last_swap(&m) == -1 && st_state(v) == S_LOADING && st_result(v) == 0x15 &&
+            rd(22, 1, A_ERR_CODE) == (0x15u | (0x0080u << 16)),
+        "ABORT_UNCORR while ARMED, no SWAP");
+  /* POISON_SWAPPED: after SWAP at 20, staging row 4 word 2 uncorrectable from (21, 0) */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);
+  cx_to(21);
+  trl_model_bank_flip_at(21, 0, STAGING, 18 * 4 + 2, 0x3ULL);
+  frame_info_at(20, 2, info);
+  int f20 = info[0] == 0 && info[3] == 1 && info[1] == STAGING;
+  frame_info_at(21, 2, info);
+  check(f20 && info[0] == 1, "POISON_SWAPPED: frame 20 poisoned, module quarantined from 21");
+  v = rd(40, 0, A_CTX_STATUS);
+  check(st_state(v) == S_IDLE && st_result(v) == 0x16 &&
+            rd(40, 1, A_ERR_CODE) == (0x16u | (0x0080u << 16)),
+        "POISON_SWAPPED: commit runs to IDLE with RESULT 0x16");
+  check(rd(40, 2, A_UNCORR_CNT(STAGING)) == 1 && rd(40, 3, A_UNCORR_CNT(2)) == 1 &&
+            (rd(40, 4, A_MOD_STATE) & 4u),
+        "copy keeps the raw uncorrectable word: counted in both banks, module stays quarantined");
+  /* staging row 5 uncorrectable before the copy presents it (24, 7): copied raw into m's bank */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);
+  cx_to(24);
+  trl_model_bank_flip_at(24, 0, STAGING, 18 * 5 + 2, 0x3ULL);
+  frame_info_at(23, 2, info);
+  int f23 = info[0] == 0 && info[3] == 1 && info[1] == STAGING;
+  frame_info_at(24, 2, info);
+  check(f23 && info[0] == 1, "uncorrectable staging word in COPY: m quarantined from frame 24");
+  v = rd(32, 0, A_CTX_STATUS);
+  check(st_state(v) == S_IDLE && st_result(v) == 0x16 && rd(32, 1, A_UNCORR_CNT(2)) == 1 &&
+            care_of(32, 1, A_UNCORR_CNT(2)) == 0xFFFFFFFFu,
+        "POISON_SWAPPED; the copy holds the raw word (UNCORR_CNT of m)");
+  /* staging row 3 uncorrectable in RETURN (presented (26, 5)): m reads its own clean bank */
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);
+  cx_to(26);
+  trl_model_bank_flip_at(26, 0, STAGING, 18 * 3 + 1, 0x3ULL);
+  frame_info_at(26, 2, info);
+  int f26 = info[0] == 0 && info[3] == 0 && info[1] == 2;
+  v = rd(32, 0, A_CTX_STATUS);
+  check(f26 && st_state(v) == S_IDLE && st_result(v) == 0x16 &&
+            rd(32, 1, A_ERR_CODE) == (0x16u | (0x0080u << 16)) && !(rd(32, 2, A_MOD_STATE) & 4u) &&
+            rd(32, 3, A_UNCORR_CNT(2)) == 0 && rd(32, 4, A_UNCORR_CNT(STAGING)) == 1 &&
+            rd(32, 5, A_STAGE_WIN(18 * 3 + 1)) == 0,
+        "uncorrectable staging word in RETURN: POISON_SWAPPED, m not quarantined, staging zeroed");
+}
+
+/* CLEAR of staging and of a module bank: row r at the end of (s+1, r), a module clear from the
+ * first step s >= its step with s >= u + 4; write-backs off while busy. */
+static void test_ctx_clear(void) {
+  unsigned image[IMAGE_WORDS];
+  for (int w = 0; w < IMAGE_WORDS; w++) image[w] = 0x01010101u * (unsigned)(w + 1);
+  cx_reset();
+  trl_model_bank_load(STAGING, image);
+  trl_model_bank_load(2, image);
+  trl_model_module_state(0, 2, 0, 0);
+  trl_model_module_state(0, 3, 0, 0);
+  cx_to(0);
+  check(rd(3, 0, A_STAGE_WIN(5)) == image[5] && rd(3, 1, A_CTX_WIN(2, 179)) == image[179],
+        "windows read the banks");
+  wr(4, 2, A_CTX_CMD, CMD(CLEAR, STAGING));  /* step 4: rows at the ends of (5, 0)..(5, 9) */
+  check(wr(5, 3, A_CTX_CMD, CMD(STAGE, 0)) == 0x09, "STAGE while a clear runs refused");
+  unsigned busy5 = rd(5, 5, A_CTX_STATUS);
+  unsigned end59 = rd(5, 9, A_CTX_STATUS);
+  unsigned v = rd(6, 0, A_CTX_STATUS);
+  check(v == (ST_CLEAR_DONE | (4u << 12)) && care_of(6, 0, A_CTX_STATUS) == 0xFFFFFFFFu &&
+            rd(6, 1, A_STAGE_WIN(5)) == 0 && rd(6, 2, A_STAGE_WIN(179)) == 0,
+        "CLEAR staging: zero, CLEAR_DONE 1 and CLEAR_BUSY 0 from (s+2, 0), CLEAR_BANK N");
+  check(busy5 == (ST_CLEAR_BUSY | (4u << 12)) && (care_of(5, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) &&
+            (end59 & ST_CLEAR_BUSY) && !(care_of(5, 9, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) &&
+            !(care_of(5, 0, A_CTX_STATUS) & ST_CLEAR_BUSY),
+        "CLEAR_BUSY 1, CLEAR_DONE 0 fixed from the step's next cycle; open on the edges' cycles");
+  check(wr(7, 1, A_CTX_CMD, CMD(CLEAR, 2)) == 0x09, "CLEAR of an active module refused");
+  /* QUARANTINE 2 at step 8 (u = 7), CLEAR 2 at step 9: s = 11, rows at the ends of (12, 0..9) */
+  wr(8, 1, A_CTX_CMD, CMD(QUARANTINE, 2));
+  wr(9, 1, A_CTX_CMD, CMD(CLEAR, 2));
+  unsigned win_wait = rd(11, 0, A_CTX_WIN(2, 0));
+  unsigned win_row0 = rd(12, 4, A_CTX_WIN(2, 0));
+  unsigned busy12 = rd(12, 5, A_CTX_STATUS);
+  unsigned done13 = rd(13, 0, A_CTX_STATUS);
+  unsigned win_row9 = rd(13, 3, A_CTX_WIN(2, 179));
+  check(win_wait == image[0] && care_of(11, 0, A_CTX_WIN(2, 0)) == 0xFFFFFFFFu &&
+            win_row0 == 0 && care_of(12, 4, A_CTX_WIN(2, 0)) == 0xFFFFFFFFu &&
+            win_row9 == 0 && care_of(13, 3, A_CTX_WIN(2, 179)) == 0xFFFFFFFFu,
+        "module clear from s = u + 4: row 0 zero from the end of (s+1, 0), row 9 at (s+1, 9)");
+  check(busy12 == (ST_CLEAR_BUSY | (2u << 12)) && care_of(12, 5, A_CTX_STATUS) == 0xFFFFFFFFu &&
+            done13 == (ST_CLEAR_DONE | (2u << 12)) && care_of(13, 0, A_CTX_STATUS) == 0xFFFFFFFFu,
+        "module clear: CLEAR_BUSY while it waits and runs, CLEAR_DONE from (s+2, 0)");
+  /* long quarantined: s = its step 15, CLEAR_DONE from (17, 0) */
+  wr(15, 1, A_CTX_CMD, CMD(CLEAR, 2));
+  unsigned busy16 = rd(16, 8, A_CTX_STATUS);
+  unsigned done17 = rd(17, 0, A_CTX_STATUS);
+  check((busy16 & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY && (done17 & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE &&
+            care_of(17, 0, A_CTX_STATUS) == 0xFFFFFFFFu,
+        "module clear of a bank no frame in flight reads: from its step");
+  int info[4];
+  frame_info_at(7, 2, info);
+  check(info[0] == 0, "frames before the QUARANTINE step run on");
+  /* module 3: QUARANTINE at step 20 (u = 19), CLEAR at step 21: waits to s = 23; a single flip
+   * whose write-back falls in the wait leaves CORR_CNT[3] and the word open */
+  wr(20, 1, A_CTX_CMD, CMD(QUARANTINE, 3));
+  wr(21, 1, A_CTX_CMD, CMD(CLEAR, 3));
+  cx_to(22);
+  trl_model_bank_flip_at(22, 0, 3, 18 * 4 + 2, 1ULL << 4);  /* write-back due (22, 7) */
+  unsigned done25 = rd(25, 1, A_CTX_STATUS);
+  check(care_of(23, 0, A_CTX_WIN(3, 18 * 4 + 2)) == 0 && care_of(25, 0, A_CORR_CNT(3)) == 0 &&
+            (done25 & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE && rd(25, 5, A_CTX_WIN(3, 18 * 4 + 2)) == 0 &&
+            care_of(25, 5, A_CTX_WIN(3, 18 * 4 + 2)) == 0xFFFFFFFFu,
+        "write-backs during a module clear's wait: the word and CORR_CNT open until rewritten");
+  /* flips into a bank while its clear runs (step 30, rows at the ends of (31, 0..9)): exact */
+  wr(30, 1, A_CTX_CMD, CMD(CLEAR, 2));
+  cx_to(31);
+  trl_model_bank_flip_at(31, 5, 2, 18 * 0 + 3, 1ULL << 4);  /* row 0 already zero: written back */
+  trl_model_bank_flip_at(31, 5, 2, 18 * 8 + 3, 1ULL << 4);  /* row 8 zeroed at its read edge */
+  trl_model_bank_flip_at(31, 2, 2, 18 * 3 + 1, 0x3ULL << 4);  /* row 3 zeroed at its read edge */
+  trl_model_bank_flip_at(31, 5, 1, 18 * 3 + 2, 1ULL << 4);  /* bank 1: no clear */
+  cx_to(36);
+  check(rd(36, 0, A_CORR_CNT(2)) == 1 && care_of(36, 0, A_CORR_CNT(2)) == 0xFFFFFFFFu &&
+            rd(36, 1, A_UNCORR_CNT(2)) == 0 && care_of(36, 1, A_UNCORR_CNT(2)) == 0xFFFFFFFFu &&
+            rd(36, 2, A_CTX_WIN(2, 18 * 8 + 3)) == 0 && rd(36, 3, A_CTX_WIN(2, 3)) == 0,
+        "flips during a clear's rows: one write-back after it ends, the rest zeroed, exact");
+  check(rd(36, 4, A_CORR_CNT(1)) == 1 && care_of(36, 4, A_CORR_CNT(1)) == 0xFFFFFFFFu,
+        "a flip into another bank stays exact");
+  wr(41, 1, A_CORR_CNT(3), 0);
+  cx_to(43);
+  check(care_of(43, 0, A_CORR_CNT(3)) == 0xFFFFFFFFu && rd(43, 0, A_CORR_CNT(3)) == 0,
+        "the count exact again after its clear");
+}
+
+/* Scrub and view timing of single flips; write-backs blocked by writes. */
+static void test_ctx_scrub(void) {
+  static const struct {
+    int x, p, row, word, bit, frame;
+  } flips[] = {
+      {10, 0, 3, 0, 5, 8},     /* layer-1 word, read (10, 3) */
+      {20, 5, 3, 0, 5, 19},    /* after the read: next crossing */
+      {30, 3, 3, 0, 5, 28},    /* during the read cycle: seen */
+      {40, 4, 3, 0, 5, 39},    /* a cycle later: next crossing */
+      {50, 0, 5, 2, 7, 47},    /* layer-2 word, row >= 3 */
+      {60, 0, 1, 2, 7, 56},    /* layer-2 word, row <= 2 */
+      {70, 9, 8, 17, 0, 69},   /* parameter word 8: layer-1 view */
+      {80, 2, 2, 17, 9, 76},   /* parameter word 2: layer-2 view */
+      {90, 0, 9, 0, 1, 88},    /* row 9 word 0 */
+      {100, 0, 0, 17, 3, 98},  /* parameter word 0: layer-1 view */
+      {110, 0, 6, 10, 35, 107} /* check bit, layer-2 word */
+  };
+  int n_flips = (int)(sizeof(flips) / sizeof(flips[0]));
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_CTRL, 1);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 0, 0);
+  cx_to(0);
+  for (int i = 0; i < n_flips; i++) {
+    cx_to(flips[i].x);
+    trl_model_bank_flip_at(flips[i].x, flips[i].p, 0, 18 * flips[i].row + flips[i].word,
+                           1ULL << flips[i].bit);
+  }
+  cx_to(130);
+  for (int i = 0; i < n_flips; i++) {
+    char what[96];
+    int ok = 1;
+    for (int t = flips[i].frame - 3; t <= flips[i].frame + 3; t++) {
+      int expect = t == flips[i].frame;
+      if ((int)(header_of(t, 0) & 1u) != expect) ok = 0;
+    }
+    sprintf(what, "flip (%d, %d) row %d word %d: C on frame %d only", flips[i].x, flips[i].p,
+            flips[i].row, flips[i].word, flips[i].frame);
+    check(ok, what);
+  }
+  check(rd(130, 0, A_CORR_CNT(0)) == (unsigned)n_flips && rd(130, 1, A_CORR_CNT(1)) == 0,
+        "CORR_CNT: one write-back per flip");
+  check(rd(130, 2, A_ERR_STATUS) == 0, "single flips raise nothing");
+  check(wr(130, 3, A_CORR_CNT(0), 0) == 0 && rd(131, 0, A_CORR_CNT(0)) == 0, "CORR_CNT clear");
+  cx_to(132);
+  trl_model_bank_flip_at(132, 0, 0, 18 * 4 + 2, 1ULL << 1);
+  trl_model_bank_flip_at(132, 0, 0, 18 * 4 + 5, 1ULL << 9);
+  check(rd(134, 0, A_CORR_CNT(0)) == 1 && care_of(134, 0, A_CORR_CNT(0)) == 0xFFFFFFFFu,
+        "CORR_CNT: two corrected words of one row, one row write-back, one count");
+
+  /* double flips: poison from the first frame that reads it, quarantine from the crossing of
+   * its presentation; one count per row */
+  cx_to(140);
+  trl_model_bank_flip_at(140, 0, 1, 18 * 5 + 3, 0x3ULL);  /* presented (140, 7) */
+  cx_to(150);
+  trl_model_bank_flip_at(150, 0, 2, 18 * 8 + 0, 0x3ULL);  /* presented (151, 0) */
+  cx_to(155);
+  trl_model_bank_flip_at(155, 0, 1, 18 * 5 + 4, 0x6ULL);  /* same row */
+  trl_model_bank_flip_at(155, 1, 1, 18 * 6 + 4, 0x6ULL);  /* another row */
+  trl_model_bank_flip_at(155, 2, STAGING, 18 * 6 + 4, 0x6ULL);  /* no frame selects staging */
+  check(!(rd(140, 5, A_MOD_STATE) & 2u) && (rd(141, 0, A_MOD_STATE) & 2u),
+        "MOD_STATE shows the automatic quarantine from step 140");
+  int info[4];
+  int ok = 1;
+  for (int t = 135; t <= 142; t++) {
+    frame_info_at(t, 1, info);
+    int poison = t >= 137;
+    int quar = t >= 140;
+    if (info[3] != poison || info[0] != quar) ok = 0;
+    frame_info_at(t, 0, info);
+    if (info[0]) ok = 0;
+  }
+  check(ok, "uncorrectable layer-2 word: poison from frame 137, quarantine from 140, bank 1 only");
+  ok = 1;
+  for (int t = 146; t <= 152; t++) {
+    frame_info_at(t, 2, info);
+    if (info[3] != (t >= 148) || info[0] != (t >= 151)) ok = 0;
+  }
+  check(ok, "uncorrectable row 8 word 0: poison from frame 148, quarantine from 151");
+  check(rd(160, 0, A_UNCORR_CNT(1)) == 2 && rd(160, 1, A_UNCORR_CNT(2)) == 1 &&
+            rd(160, 2, A_UNCORR_CNT(STAGING)) == 1,
+        "UNCORR_CNT once per row until the row is written");
+  check(((rd(160, 3, A_ERR_STATUS) >> 4) & 1u) && !(rd(160, 4, A_MOD_STATE) & 9u),
+        "ERR_STATUS.UNCORR; modules 0, 3 untouched by staging");
+
+  /* write-backs in staging: blocked by the zeroing after STAGE, skipped if rewritten */
+  cx_reset();
+  cx_to(0);
+  wr(10, 1, A_CTX_CMD, CMD(STAGE, 0));  /* step 10, zeroing at the ends of (11, 0..9) */
+  trl_model_bank_flip_at(11, 0, STAGING, 18 * 7 + 4, 1ULL << 3);  /* wb due (12, 0) */
+  check(rd(13, 0, A_CORR_CNT(STAGING)) == 0,
+        "write-back blocked by the zeroing, then the word rewritten: no count");
+  cx_to(14);
+  trl_model_bank_flip_at(14, 0, STAGING, 18 * 7 + 4, 1ULL << 3);  /* wb at (15, 0) */
+  check(rd(16, 0, A_CORR_CNT(STAGING)) == 1, "staging write-back counted");
+  wr(17, 1, A_STAGE_WIN(18 * 9 + 2), 0xABCu);  /* stored at the end of (18, 0) */
+  cx_to(17);
+  trl_model_bank_flip_at(17, 9, STAGING, 18 * 9 + 2, 1ULL << 20);  /* read (17, 9), wb (18, 2) */
+  check(rd(20, 0, A_CORR_CNT(STAGING)) == 1 && rd(20, 1, A_STAGE_WIN(18 * 9 + 2)) == 0xABCu,
+        "word written since its read: no write-back");
+}
+
+/* ARMED watchdog: BCR keeps BC off 0. */
+static void test_ctx_watchdog(void) {
+  unsigned v;
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 20);
+  trl_model_reg_write(-1, 0, A_BCR_VALUE, 5);
+  cx_bcr_every = 10;
+  cx_to(0);
+  zero_commit(2, 1);  /* COMMIT step 5, ARMED at step 7 */
+  check(st_state(rd(42, 0, A_CTX_STATUS)) == S_ARMED, "ARMED while BC never reaches 0");
+  v = rd(46, 0, A_CTX_STATUS);
+  check(st_state(v) == S_LOADING && st_result(v) == 0x20, "watchdog after ORBIT_LEN + 16 ARMED");
+  check((trl_model_read_care(44, 0, A_CTX_STATUS) & 7u) == 0 &&
+            trl_model_read_care(46, 0, A_CTX_STATUS) == 0xFFFFFFFFu,
+        "watchdog trip step open by one either side");
+  check(rd(46, 1, A_ERR_CODE) == (0x20u | (0x02D4u << 16)) && rd(46, 2, A_WDOG_LAST) == 1 &&
+            rd(46, 3, A_WDOG_TRIP_CNT) == 1,
+        "watchdog: ERR_CODE 0x20 at 0x02D4, WDOG_LAST 1, WDOG_TRIP_CNT 1");
+  v = rd(46, 4, A_ERR_STATUS);
+  check(((v >> 6) & 1u) && !((v >> 5) & 1u), "watchdog sets ERR_STATUS.WDOG only");
+  check(trl_model_alarm(46), "alarm on a watchdog trip");
+}
+
+/* Commit state forced by backdoor: no progress, the watchdog of the state trips it. */
+static void test_ctx_force(void) {
+  unsigned v;
+  int info[4];
+  int m = -1;
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 20);
+  trl_model_module_state(0, 1, 0, 0);
+  cx_to(0);
+  wr(2, 1, A_CTX_CMD, CMD(STAGE, 1));
+  /* CHECKING forced during (6, 4): first step 6, trips at step 9 (CHECKING 4) */
+  cx_to(6);
+  trl_model_commit_force(6, 4, S_CHECKING);
+  check(trl_model_write_settled(6, 5, A_CTX_CMD, CMD(ABORT, 0)) == 0 &&
+            trl_model_write_settled(6, 6, A_CTX_CMD, CMD(ABORT, 0)) == 1,
+        "forced state: context writes open on the cycle after the force");
+  unsigned v7 = rd(7, 5, A_CTX_STATUS);
+  unsigned v8 = rd(8, 5, A_CTX_STATUS);
+  v = rd(12, 5, A_CTX_STATUS);
+  check(v7 == (S_CHECKING | (1u << 4)) && care_of(7, 5, A_CTX_STATUS) == 0xFFFFFFFFu &&
+            st_state(v8) == S_CHECKING && care_of(8, 5, A_CTX_STATUS) == 0xFFFFFFFFu,
+        "forced CHECKING holds: no check runs");
+  check(st_state(v) == S_LOADING && st_result(v) == 0x20 && care_of(12, 5, A_CTX_STATUS) == 0xFFFFFFFFu &&
+            !(care_of(10, 5, A_CTX_STATUS) & 1u) && st_state(trl_model_ctx_status_at(8)) == S_CHECKING &&
+            st_state(trl_model_ctx_status_at(9)) == S_LOADING,
+        "forced CHECKING: watchdog at the 4th step that sees it, LOADING, RESULT WATCHDOG");
+  v = rd(12, 9, A_ERR_STATUS);
+  check(rd(12, 6, A_ERR_CODE) == (0x20u | (0x02D4u << 16)) && rd(12, 7, A_WDOG_LAST) == 1 &&
+            rd(12, 8, A_WDOG_TRIP_CNT) == 1 && ((v >> 6) & 1u) && !((v >> 5) & 1u),
+        "forced CHECKING trip: ERR_CODE, WDOG_LAST 1, WDOG_TRIP_CNT, ERR_STATUS.WDOG");
+  /* ARMED forced during (14, 4): no SWAP at BC 0, trips at step 13 + ORBIT_LEN + 16 = 49 */
+  cx_to(14);
+  trl_model_commit_force(14, 4, S_ARMED);
+  v = rd(41, 5, A_CTX_STATUS);
+  check(st_state(v) == S_ARMED && trl_model_last_swap(&m) == -1, "forced ARMED: no SWAP at BC 0");
+  v = rd(52, 5, A_CTX_STATUS);
+  check(st_state(v) == S_LOADING && st_result(v) == 0x20 && rd(52, 6, A_WDOG_TRIP_CNT) == 2 &&
+            st_state(trl_model_ctx_status_at(48)) == S_ARMED &&
+            st_state(trl_model_ctx_status_at(49)) == S_LOADING,
+        "forced ARMED: watchdog at ORBIT_LEN + 16 steps");
+  /* SWAP forced during (55, 4): target 1 released; trips at step 78 to IDLE, 1 quarantined */
+  cx_to(55);
+  trl_model_commit_force(55, 4, S_SWAP);
+  v = rd(60, 5, A_CTX_STATUS);
+  check(v == (S_SWAP | (1u << 4) | (0x20u << 16)) && !(rd(60, 6, A_MOD_STATE) & 0x20002u),
+        "forced SWAP: target, select and module state untouched");
+  v = rd(82, 5, A_CTX_STATUS);
+  unsigned care = care_of(82, 5, A_CTX_STATUS);
+  check(st_state(v) == S_IDLE && !(care & (0xFFu << 16)) && (rd(82, 6, A_MOD_STATE) & 2u) &&
+            care_of(82, 6, A_MOD_STATE) == 0xFFFFFFFFu && rd(82, 7, A_WDOG_TRIP_CNT) == 3,
+        "forced SWAP: watchdog after 24 steps, IDLE, target quarantined, RESULT left open");
+  frame_info_at(77, 1, info);
+  int q77 = info[0];
+  frame_info_at(79, 1, info);
+  check(!q77 && info[0] == 1 && info[1] == 1, "forced SWAP trip: target quarantined from frame 78");
+  /* the encoding that is no state, forced during (85, 4): trips at step 108 */
+  cx_to(85);
+  trl_model_commit_force(85, 4, 7);
+  v = rd(90, 5, A_CTX_STATUS);
+  check((v & 7u) == 7u && !(care_of(90, 5, A_CTX_STATUS) & 7u), "forced non-state: STATE open");
+  v = rd(112, 5, A_CTX_STATUS);
+  check(st_state(v) == S_IDLE && (care_of(112, 5, A_CTX_STATUS) & 7u) == 7u &&
+            rd(112, 6, A_WDOG_TRIP_CNT) == 4,
+        "forced non-state: watched like SWAP..RETURN");
+  /* ABORT accepted in a forced CHECKING: LOADING, ABORT_CMD, no trip */
+  cx_to(115);
+  trl_model_commit_force(115, 4, S_CHECKING);
+  check(wr(116, 3, A_CTX_CMD, CMD(ABORT, 0)) == 0, "ABORT in a forced CHECKING accepted");
+  v = rd(125, 5, A_CTX_STATUS);
+  check(st_state(v) == S_LOADING && st_result(v) == 0x13 && rd(125, 6, A_WDOG_TRIP_CNT) == 4,
+        "ABORT leaves the forced state: ABORT_CMD, no watchdog");
+}
+
+/* RETURN's staging zeroing held by a module clear: start and IDLE steps left open. */
+static void test_ctx_held(void) {
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, 10);
+  cx_to(0);
+  zero_commit(5, 2);  /* SWAP at 20 */
+  check(wr(28, 2, A_CTX_CMD, CMD(CLEAR, 3)) == 0, "CLEAR of a quarantined module during RETURN");
+  unsigned v = rd(30, 5, A_CTX_STATUS);
+  check(st_state(v) == S_RETURN && !(care_of(30, 5, A_CTX_STATUS) & (ST_CLEAR_BUSY | 7u)) &&
+            care_of(30, 6, A_STAGE_WIN(0)) == 0 &&
+            trl_model_write_settled(30, 7, A_CTX_CMD, CMD(STAGE, 0)) == 0,
+        "held zeroing: state, CLEAR_BUSY, staging words and STAGE open");
+  v = rd(36, 5, A_CTX_STATUS);
+  check(st_state(v) == S_IDLE && st_result(v) == 0x01 && care_of(36, 5, A_CTX_STATUS) == ~(1u << 8) &&
+            rd(36, 6, A_STAGE_WIN(0)) == 0 && trl_model_write_settled(36, 7, A_CTX_CMD, CMD(STAGE, 0)) == 1,
+        "held zeroing: IDLE and COMMITTED once the engine is free, exact after");
+}
+
 int main(void) {
   test_crc();
   test_secded();
@@ -706,10 +1672,20 @@ int main(void) {
   test_packer_fairness(4);
   test_packer_fairness(3);
   test_packer_hand();
+  test_packer_deficit();
   test_arithmetic();
   test_bc_and_train();
   test_context();
   test_registers();
+  test_ctx_crc();
+  test_ctx_check();
+  test_ctx_commit();
+  test_ctx_swap();
+  test_ctx_clear();
+  test_ctx_scrub();
+  test_ctx_watchdog();
+  test_ctx_force();
+  test_ctx_held();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -68,3 +68,33 @@ import "DPI-C" function void trl_model_commit_target(
   input int xing,
   input int module_idx
 );
+import "DPI-C" function void trl_model_bank_flip_at(
+  input int xing,
+  input int phase,
+  input int bank,
+  input int word,
+  input longint unsigned mask39
+);
+import "DPI-C" function int unsigned trl_model_read_care(
+  input int xing,
+  input int phase,
+  input int addr
+);
+import "DPI-C" function int trl_model_write_settled(
+  input int xing,
+  input int phase,
+  input int addr,
+  input int unsigned data
+);
+import "DPI-C" function void trl_model_frame_info(
+  input int xing,
+  input int module_idx,
+  output int info[4]
+);
+import "DPI-C" function int unsigned trl_model_ctx_status_at(input int step);
+import "DPI-C" function int trl_model_last_swap(output int module_idx);
+import "DPI-C" function void trl_model_commit_force(
+  input int xing,
+  input int phase,
+  input int state
+);
