@@ -22,11 +22,15 @@ input BFM           beat b on phase b; random data on phases 8, 9 and on beats w
 fast commands       one strobe per crossing on phase 0 (scheduled or drawn), missing strobes,
                     invalid codes, extra strobes on phases 1..9
 register bus        backdoor on ``u_i2c.reg_bus``: one request cycle, response within 4 cycles
-                    checked against the model (ok, code, read data); one write per commit:
+                    (16 for context reads) checked against the model (ok, code); read data
+                    compared 13 cycles after the request on the bits ``trl_model_read_care``
+                    fixes; a CTX_CMD, STAGE_CRC, STAGE_WIN or ALIGN_DELAY write waits while
+                    ``trl_model_write_settled`` says its answer is open; one write per commit:
                     after a write on phase 9 of crossing j the next waits for crossing j + 2,
                     except where a test asks for WRITE_BUSY
 context backdoor    39-bit codewords (model SECDED encoder) into every word of a bank; the model
-                    gets the same data words
+                    gets the same data words; a flip lands in the cycle driven last and the
+                    model is told that cycle (``trl_model_bank_flip_at``)
 module state        all three copies of ``u_quarantine`` and ``u_sel_staging`` written on phase 5
                     of crossing j; the model is told crossing j (state sampled at (t+1, 1))
 commit target       all three copies of ``u_commit_target`` ({valid, module}) written while the
@@ -43,10 +47,38 @@ end of test         3 quiet crossings, read of every defined register against th
                     ``alarm_o`` against ERR_STATUS, drain, ``RESULT PASS|FAIL``
 assertions          RTL assertions off from time 0 until the first reset has been held
                     (``+ASSERT_FROM_START`` keeps them on)
+ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access copies itself:
+                    SWAP only from ARMED at a step with BC = 0 and at least one crossing
+                    armed, and always there when nothing aborts it; ARMED only after 20
+                    cycles of CHECKING entered from LOADING; no SWAP once an ABORT or
+                    QUARANTINE of the target is accepted, LOADING after its step; COPY at
+                    step j + 3, RETURN at j + 5, IDLE at j + 9 (later only while a module
+                    clear holds the engine), within 16 crossings; own bank equal to the copy
+                    of staging at RETURN, staging zero at the end of RETURN and at (k+2, 0)
+                    after a STAGE; no row of a cleared bank zeroed before (s+1, 0), every row
+                    zero at (s+2, 0) (s from the command's step and the module's last
+                    unquarantined frame) and before CLEAR_DONE reads 1; stream views equal
+                    the decoded row of the bank the select and target allow (data and flags,
+                    the read of (p - 2) or (p - 1)); commit_err codes 0x10..0x16 but 0x13;
+                    every context and ALIGN_DELAY write answered by the refusal rules
+                    (either answer where clear busy or the write buffer is open; on phase 0
+                    of a step's cycle with that step's command applied, its own transition
+                    either way); CTX_STATUS STATE, TARGET, CLEAR_BANK and RESULT against its
+                    own tracking; a cover per property. Forced states (copies differ) switch
+                    the sequence checks off until IDLE or LOADING. Self-check on a scratch
+                    copy: a SWAP written into all three copies in ARMED, a forced view word,
+                    a forced commit code 0x13 and a forced accept of a refused STAGE each
+                    fire their assertion
+cover               per frame, from the model: commit state x state of the target's frame
+                    (quarantined, own bank, staging) x fast-command class x clear busy x
+                    training, 504 bins in plain arrays; every test prints ``COVER ctx
+                    cross hits/total`` with the marginals, the runner shows it
 ==================  ========================================================================
 
 The backdoors are the Test access names of the specification; every test uses the register-bus,
-context and module-state backdoors. The block has no backpressure by design; saturation is
+context and module-state backdoors; the context store tests use the register bus for every
+operation and name the other backdoors they use (module release at the start, staging filled by
+backdoor where a test repeats commits, flips, forced states). The block has no backpressure by design; saturation is
 covered instead.
 
 Generator rules
@@ -99,7 +131,12 @@ config         both   CAL, SHIFT_IN, TEST_PATTERN, CTRL writes on random phases 
                       ALIGN_DELAY writes to active modules refused
 regs           both   RO (READ_ONLY), reserved and not-yet-built (RESERVED_ADDR), reserved reads
                       (READ_RESERVED, data 0), ERR_CODE first capture and RC clear, ERR_STATUS
-                      W1C, ``alarm_o``, WRITE_BUSY, ALIGN_ACTIVE, reserved bits, reset values
+                      W1C, ``alarm_o``, WRITE_BUSY, ALIGN_ACTIVE, reserved bits, reset values;
+                      context registers in IDLE: CTX_CMD op 0 and out-of-range STAGE, COMMIT,
+                      ABORT, QUARANTINE, CLEAR (CMD_REFUSED), CTX_STATUS and WDOG_LAST
+                      (READ_ONLY), STAGE_CRC and STAGE_WIN (STAGE_CLOSED), CTX_WIN
+                      (BANK_ACTIVE), word 180, bank N window, 0x008C, CORR_CNT[N+1]
+                      (RESERVED_ADDR), counter clears accepted
 fc             both   ORBIT_LEN 24: BCR on the last crossing of an orbit gives one boundary;
                       BCR with BCR_VALUE, BCR on the first crossing; RESYNC under saturation;
                       TEST single and back to back; LINK_RESET with TRAIN_LEN 16 (restarted
@@ -147,6 +184,103 @@ accuracy       large  target: share of latents within 1 LSB of the double path o
 latency        large  target: impulses on a zero background with random ALIGN_DELAY: latency
                       6 crossings for every impulse
 =============  =====  ============================================================================
+
+Packer fairness
+---------------
+
+Figures from ``trl_model_grants`` and ``trl_model_latents`` (unit bench: its own descriptors and
+the model's grants): x, q, l, p and P per crossing by the Packer steps 1-3. (a): spread of the bits
+above the guarantee between modules truncated in every crossing; (b): fair-share deviation, 6 x
+(granted - fair share) summed, fair share x outside P and ``l + p / |P|`` in P, largest minus
+smallest over the modules in P at least once. Both against 100 bits over 4,096 crossings.
+
+==============  =====  ===========================================================================
+test            build  covers
+==============  =====  ===========================================================================
+fairness_share  both   target: review case, 4,096 crossings: roles shuffled by the seed; i has
+                       n = 12 every crossing, trios (one module each in the small build) n = 12
+                       on even and K + 1 (5, 9) on odd crossings or the reverse, fillers fixed
+                       (large: five, U{1..4} redrawn to sum 13; small: one with 4). Contexts:
+                       POSITIVE, latents always on get a bias U{1..3} output LSB, the trios' other
+                       latents bias 0 (zero input on low crossings, saturated on high), the rest
+                       zero weights; threshold 0; the planned n checked every frame. Then the
+                       fairness test's four loads on its contexts. Figures (a) and (b) per load,
+                       module i's partial quanta against its fair share
+unit_pack       unit   trl_pack alone (N = 12, 4, 3) against ``trl_model_pack_frame``: random
+                       segments, then the review case (as above; N = 3: n 12 / 1, no filler) and
+                       random quarantine subsets of 1..min(5, N - 1) modules, 32..160 crossings
+                       each, the rest full (or, in subsets drawn mixed, each full or a random
+                       class); 4,096 crossings per part, no RESYNC or training: (a) and (b) per
+                       part and the largest of each within one subset, against 100
+==============  =====  ===========================================================================
+
+Context store tests
+===================
+
+Against the model (frames, register answers and reads), over the register bus backdoor; other
+backdoors as named. ORBIT_LEN 16..40 so that commits reach a boundary quickly; k is the COMMIT's
+step, j the boundary it swaps at.
+
+==================  =====  ======================================================================
+test                build  covers
+==================  =====  ======================================================================
+ctx_ops             both   operator calls: STAGE (staging reads 0), 180 STAGE_WIN words and
+                           STAGE_CRC read back, COMMIT (CHECKING at k+2, ARMED at k+4, SWAP at
+                           the next boundary, IDLE, COMMITTED), own bank reads the image,
+                           QUARANTINE, CLEAR (done, every word reads 0), CLEAR of staging in
+                           LOADING, ABORT
+ctx_swap_same       both   all modules saturated, module m's own image committed over the bus;
+                           the seed rerun without the commit: every lane frame identical
+ctx_swap_new        both   two new images (WIDE, POSITIVE), one by bus, one by backdoor, under
+                           mixed and saturated traffic; own bank reads the image
+ctx_upset_single    both   one single-bit flip (data or check) about every 1,000 crossings into
+                           any bank; REPORT_CORRECTED clear: frames equal to a rerun without
+                           flips; set: C flags counted against the model's corrected frames
+ctx_upset_double    both   double-bit flip into an active module's bank, twice per module: only
+                           that module quarantined, from the frame the model gives; figure:
+                           crossings from flip to quarantine (target <= 2)
+ctx_isolation       both   the seed three times (POSITIVE contexts, x and one more module
+                           saturated): baseline, module x's bank corrupted, x quarantined by
+                           QUARANTINE; every other module's packets equal where neither run
+                           truncated them, else a subset of the same latents; both kinds seen
+ctx_commit_resync   small  RESYNC on the SWAP crossing; then on the COMMIT step's and the SWAP
+                           crossing
+ctx_upset_staging   both   single and double flips into staging in CHECKING and in ARMED:
+                           singles swap; CHECK_UNCORR and ABORT_UNCORR (RESULT, ERR_CODE), no
+                           SWAP; the word rewritten, the commit goes through
+ctx_sat_quar        both   all saturated, one module quarantined; commits to another module and
+                           to the quarantined one (released at the SWAP)
+ctx_bcr_armed       small  ORBIT_LEN 24, commit armed, BCR on the crossing with BC 23: one
+                           boundary, SWAP there (BC 0 then 1)
+ctx_clear_scrub     small  20 staging and 40 module-bank clears with a flip into the row being
+                           cleared at offsets 0..39 cycles after the step: rows read 0
+ctx_clear_offset    small  review finding 3: CLEAR of a module bank at crossing offsets 0..8
+                           after its QUARANTINE; CLEAR of staging 0..16 crossings after a SWAP
+                           (held by the settle rule until IDLE); frames unchanged
+ctx_reset           both   review finding 4: random codewords in every bank and random state
+                           copies at reset, three times: counters 0, ERR_STATUS 0, alarm_o low
+                           for 50 crossings, CTX_STATUS 0, all quarantined, banks read 0
+ctx_requar          small  review finding 5: double-bit auto-quarantine, STAGE and COMMIT
+                           without CLEAR: released at the SWAP, no Q afterwards
+ctx_abort_quar      small  review finding 6: QUARANTINE of the target in CHECKING and in ARMED:
+                           ABORT_QUAR (RESULT, ERR_CODE, ERR_STATUS.COMMIT), no SWAP
+ctx_wdog            small  review finding 8: 300 crossings in LOADING, then the commit succeeds;
+                           ARMED held by BCRs (BCR_VALUE 7) past ORBIT_LEN + 16: WATCHDOG
+                           (RESULT, ERR_CODE at 0x02D4, WDOG_LAST 1, WDOG_TRIP_CNT 1)
+ctx_wdog_force      small  review finding 8: two copies of ``u_commit.u_state`` forced to
+                           CHECKING in LOADING (model told: ``trl_model_commit_force``): LOADING
+                           within 4 crossings, RESULT WATCHDOG, WDOG_LAST 1, WDOG_TRIP_CNT 1,
+                           ERR_CODE 0x20 at 0x02D4; the write's voter-mismatch cycle checked by
+                           the test (the model does not predict it), then cleared
+ctx_stage_keep      both   second review case 4: after a commit, STAGE 5 (mod N): staging reads
+                           0; COMMIT without writing, and with the old image's CRC: CHECK_CRC
+ctx_abort_armed     both   second review case 5: ABORT on (j-1, 3), (j-1, 9), (j, 0), (j, 5),
+                           (j, 8), (j, 9): no SWAP, ABORT_CMD, still quarantined; ALIGN_DELAY
+                           refused (ALIGN_ACTIVE) in CHECKING and ARMED, accepted in LOADING;
+                           (j+1, 0) is left open (checked against the state after step j)
+cover_ctx           both   random commands (some refused), staging by backdoor, random fast
+                           commands with LINK_RESET, flips, releases while IDLE: the COVER cross
+==================  =====  ======================================================================
 
 Figures come from ``trl_model_grants`` and ``trl_model_latents``; the frames themselves are
 always compared. Status side effects (ERR_CODE capture, W1C, RC) are read back only from the

@@ -1,5 +1,5 @@
 // Bind statements for the checkers of dv/sva: top-level ports and the unit hand-over interfaces.
-// The module state and register bus are reached by their Test access names.
+// The module state, commit state, banks and register bus are reached by their Test access names.
 
 bind trl_top trl_top_checker u_top_chk (
     .clk_i          (clk_i),
@@ -66,4 +66,46 @@ bind trl_pack trl_pack_checker u_pack_chk (
     .lane_data_i (lane_data_o),
     .lane_sof_i  (lane_sof_o),
     .train_drop_i(health.train_drop)
+);
+
+bind trl_ctx trl_ctx_checker u_ctx_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .locked_i      (timing.locked),
+    .phase_i       (timing.phase),
+    .xing_start_i  (timing.xing_start),
+    .bc_zero_next_i(timing.bc_zero_next),
+    .row_i         (stream.row),
+    .l1_sel_i      (stream.l1_sel_staging),
+    .l2_sel_i      (stream.l2_sel_staging),
+    .l1_word_i     (stream.l1_word),
+    .l1_param_i    (stream.l1_param),
+    .l1_corr_i     (stream.l1_corr),
+    .l1_uncorr_i   (stream.l1_uncorr),
+    .l2_word_i     (stream.l2_word),
+    .l2_param_i    (stream.l2_param),
+    .l2_corr_i     (stream.l2_corr),
+    .l2_uncorr_i   (stream.l2_uncorr),
+    .commit_err_i  (health.commit_err),
+    .commit_code_i (health.commit_code),
+    .wdog_trip_i   (health.wdog_trip_ctx),
+    .wdog_fsm_i    (health.wdog_fsm_ctx),
+    .ctx_ready_i   (health.ctx_ready),
+    .req_valid_i   (trl_top.u_i2c.reg_bus.req_valid),
+    .req_write_i   (trl_top.u_i2c.reg_bus.req_write),
+    .req_addr_i    (trl_top.u_i2c.reg_bus.req_addr),
+    .req_wdata_i   (trl_top.u_i2c.reg_bus.req_wdata),
+    .rsp_valid_i   (trl_top.u_i2c.reg_bus.rsp_valid),
+    .rsp_ok_i      (trl_top.u_i2c.reg_bus.rsp_ok),
+    .rsp_err_i     (trl_top.u_i2c.reg_bus.rsp_err),
+    .rsp_rdata_i   (trl_top.u_i2c.reg_bus.rsp_rdata),
+    .state_c0_i    (u_commit.u_state.copy_q[0]),
+    .state_c1_i    (u_commit.u_state.copy_q[1]),
+    .state_c2_i    (u_commit.u_state.copy_q[2]),
+    .target_c0_i   (u_commit_target.copy_q[0]),
+    .target_c1_i   (u_commit_target.copy_q[1]),
+    .target_c2_i   (u_commit_target.copy_q[2]),
+    .quar_c0_i     (u_quarantine.copy_q[0]),
+    .quar_c1_i     (u_quarantine.copy_q[1]),
+    .quar_c2_i     (u_quarantine.copy_q[2])
 );

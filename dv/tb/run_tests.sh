@@ -30,7 +30,8 @@ passed=0
 failed=0
 known_failed=0
 while read -r verdict size test seed secs log; do
-  figures=$(grep -h '^FIGURE' "$log" | grep -v 'frames checked' | head -3 | sed 's/^FIGURE //' | paste -sd ';' -)
+  figures=$(grep -h '^FIGURE' "$log" | grep -v -e 'frames checked' -e 'register reads compared' | head -3 | sed 's/^FIGURE //' | paste -sd ';' -)
+  figures="$figures$(grep -h -m1 '^COVER' "$log" | sed 's/^COVER / cover: /')"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS  $size $test seed $seed ($secs) $figures"

@@ -14,9 +14,12 @@ task automatic run_to(input int x, input int p);
 endtask
 
 // Reset from whatever state, wait for the bank clear, then stay unlocked.
-task automatic bring_up();
+// garbage: random bank contents and state copies written while the reset is held (ctx_reset).
+task automatic bring_up(input bit garbage = 0);
   rst_n = 1'b0;
+  read_cmp(1);  // reads still waiting for their compare, before the model forgets them
   trl_model_reset(NUM_MODULES);
+  fc_class_at.delete();
   locked   = 0;
   lock_req = 0;
   reg_q.delete();
@@ -44,6 +47,7 @@ task automatic bring_up();
   n_fc_offphase = 0;
   n_train_seen  = 0;
   repeat (lcg_range(rng, 4, 9)) tick();
+  if (garbage) ctx_garbage();
   $asserton;  // off from time 0 until the first reset has reached every flop
   rst_n = 1'b1;
   tick();
@@ -73,17 +77,24 @@ task automatic bank_load(input int b, input int unsigned img[CTX_IMAGE_WORDS]);
   bd_flip = 0;
   bd_req_id++;
   trl_model_bank_load(b, img);
+  for (int i = 0; i < CTX_IMAGE_WORDS; i++) bank_img[b][i] = img[i];
   tick();
 endtask
 
-// Flip codeword bits of one word; the model applies it from aligned crossing xing on.
+// Flip codeword bits of one word. The deposit lands in the cycle before (xing, phase), the one
+// driven last (the read at its end sees it); the model is told that cycle.
 task automatic bank_flip(input int b, input int word, input logic [CODEWORD_BITS-1:0] mask);
+  int x;
+  int p;
+  x = (phase == 0) ? xing - 1 : xing;
+  p = (phase == 0) ? CYCLES_PER_XING - 1 : phase - 1;
   bd_bank = b;
   bd_word = 8'(word);
   bd_mask = mask;
   bd_flip = 1;
   bd_req_id++;
-  trl_model_bank_flip(xing, b, word, 64'(mask));
+  if (locked) trl_model_bank_flip_at(x, p, b, word, 64'(mask));
+  else trl_model_bank_flip(0, b, word, 64'(mask));
   tick();
 endtask
 
@@ -112,22 +123,99 @@ task automatic set_commit_target(input int m);
   tick();
 endtask
 
-// Single-event upset: one bit of one copy of a triplicated register (Test access names), flipped
-// on the cycle being driven; the voter corrects it on the next edge. The model is not told.
-function automatic void upset_copy(input int inst, input int copy, input int bit_idx);
-  logic [NUM_MODULES-1:0] mod_mask;
-  logic [MODULE_IDX_BITS:0] target_mask;
+// Single-event upsets: one bit of one copy of a triplicated register (Test access), flipped on
+// the cycle being driven; the voter corrects it on the next edge. The model is not told.
+typedef enum int {
+  UP_QUARANTINE,
+  UP_SEL_STAGING,
+  UP_COMMIT_TARGET,
+  UP_FC_PHASE,
+  UP_FC_EVT,
+  UP_MAC_XMETA,
+  UP_FMT_S1_XMETA,
+  UP_FMT_S2_XMETA,
+  UP_PACK_CAP_FLAGS,
+  UP_ALLOC_START,
+  UP_ALLOC_LEVEL,
+  UP_CTRL,
+  UP_ORBIT_LEN,
+  UP_CAL,
+  UP_HEALTH_CNT,
+  UP_TARGETS
+} upset_target_e;
+
+localparam int UPSET_XMETA = 4;  // u_mac.g_xmeta[0..3]
+localparam int UPSET_HEALTH_CNT = 8;  // u_health.g_cnt[0..7]
+
+function automatic string upset_name(input upset_target_e t);
+  case (t)
+    UP_QUARANTINE:     return "u_ctx.u_quarantine";
+    UP_SEL_STAGING:    return "u_ctx.u_sel_staging";
+    UP_COMMIT_TARGET:  return "u_ctx.u_commit_target";
+    UP_FC_PHASE:       return "u_fc.u_phase";
+    UP_FC_EVT:         return "u_fc.u_evt";
+    UP_MAC_XMETA:      return "u_mac.g_xmeta[0..3].u_xmeta";
+    UP_FMT_S1_XMETA:   return "u_fmt.u_s1_xmeta";
+    UP_FMT_S2_XMETA:   return "u_fmt.u_s2_xmeta";
+    UP_PACK_CAP_FLAGS: return "u_pack.u_cap_flags";
+    UP_ALLOC_START:    return "u_pack.u_alloc.u_start";
+    UP_ALLOC_LEVEL:    return "u_pack.u_alloc.u_level";
+    UP_CTRL:           return "u_i2c.u_regfile.u_ctrl.u_reg";
+    UP_ORBIT_LEN:      return "u_i2c.u_regfile.u_orbit_len.u_reg";
+    UP_CAL:            return "u_i2c.u_regfile.g_module[m].g_cell[0,17,30,47].u_cal.u_reg";
+    UP_HEALTH_CNT:     return "u_health.g_cnt[0..7].u_cnt";
+    default:           return "?";
+  endcase
+endfunction
+
+// Flip one bit of one copy of target t; index picks the instance of an array (xmeta, CAL, counter);
+// bit_idx wraps at the register width.
+function automatic void upset_copy(input upset_target_e t, input int copy, input int bit_idx,
+                                   input int index = 0);
   logic [1:0] c;
   c = 2'(copy % 3);
-  mod_mask = NUM_MODULES'(1) << bit_idx;
-  target_mask = (MODULE_IDX_BITS + 1)'(1) << bit_idx;
-  if (inst == 0) begin
-    dut.u_ctx.u_quarantine.copy_q[c] <= dut.u_ctx.u_quarantine.copy_q[c] ^ mod_mask;
-  end else if (inst == 1) begin
-    dut.u_ctx.u_sel_staging.copy_q[c] <= dut.u_ctx.u_sel_staging.copy_q[c] ^ mod_mask;
-  end else begin
-    dut.u_ctx.u_commit_target.copy_q[c] <= dut.u_ctx.u_commit_target.copy_q[c] ^ target_mask;
-  end
+  case (t)
+    UP_QUARANTINE:     `TB_FLIP(dut.u_ctx.u_quarantine, c, bit_idx);
+    UP_SEL_STAGING:    `TB_FLIP(dut.u_ctx.u_sel_staging, c, bit_idx);
+    UP_COMMIT_TARGET:  `TB_FLIP(dut.u_ctx.u_commit_target, c, bit_idx);
+    UP_FC_PHASE:       `TB_FLIP(dut.u_fc.u_phase, c, bit_idx);
+    UP_FC_EVT:         `TB_FLIP(dut.u_fc.u_evt, c, bit_idx);
+    UP_MAC_XMETA: begin
+      case (index % UPSET_XMETA)
+        0:       `TB_FLIP(dut.u_mac.g_xmeta[0].u_xmeta, c, bit_idx);
+        1:       `TB_FLIP(dut.u_mac.g_xmeta[1].u_xmeta, c, bit_idx);
+        2:       `TB_FLIP(dut.u_mac.g_xmeta[2].u_xmeta, c, bit_idx);
+        default: `TB_FLIP(dut.u_mac.g_xmeta[3].u_xmeta, c, bit_idx);
+      endcase
+    end
+    UP_FMT_S1_XMETA:   `TB_FLIP(dut.u_fmt.u_s1_xmeta, c, bit_idx);
+    UP_FMT_S2_XMETA:   `TB_FLIP(dut.u_fmt.u_s2_xmeta, c, bit_idx);
+    UP_PACK_CAP_FLAGS: `TB_FLIP(dut.u_pack.u_cap_flags, c, bit_idx);
+    UP_ALLOC_START:    `TB_FLIP(dut.u_pack.u_alloc.u_start, c, bit_idx);
+    UP_ALLOC_LEVEL:    `TB_FLIP(dut.u_pack.u_alloc.u_level, c, bit_idx);
+    UP_CTRL:           `TB_FLIP(dut.u_i2c.u_regfile.u_ctrl.u_reg, c, bit_idx);
+    UP_ORBIT_LEN:      `TB_FLIP(dut.u_i2c.u_regfile.u_orbit_len.u_reg, c, bit_idx);
+    UP_CAL: begin  // module index / UPSET_CAL_CELLS, cell pick index % UPSET_CAL_CELLS
+      upset_cal_module = (index / UPSET_CAL_CELLS) % NUM_MODULES;
+      upset_cal_pick = index % UPSET_CAL_CELLS;
+      upset_cal_copy = int'(c);
+      upset_cal_bit = bit_idx;
+      upset_cal_id++;
+    end
+    UP_HEALTH_CNT: begin
+      case (index % UPSET_HEALTH_CNT)
+        0:       `TB_FLIP(dut.u_health.g_cnt[0].u_cnt, c, bit_idx);
+        1:       `TB_FLIP(dut.u_health.g_cnt[1].u_cnt, c, bit_idx);
+        2:       `TB_FLIP(dut.u_health.g_cnt[2].u_cnt, c, bit_idx);
+        3:       `TB_FLIP(dut.u_health.g_cnt[3].u_cnt, c, bit_idx);
+        4:       `TB_FLIP(dut.u_health.g_cnt[4].u_cnt, c, bit_idx);
+        5:       `TB_FLIP(dut.u_health.g_cnt[5].u_cnt, c, bit_idx);
+        6:       `TB_FLIP(dut.u_health.g_cnt[6].u_cnt, c, bit_idx);
+        default: `TB_FLIP(dut.u_health.g_cnt[7].u_cnt, c, bit_idx);
+      endcase
+    end
+    default: ;
+  endcase
 endfunction
 
 // Module state from crossing xing + 1 (phase STATE_PHASE); returns once it is in force.
@@ -219,7 +307,7 @@ task automatic reg_sweep();
   reg_read(REG_FC_STATUS, v, 0);
   if (v != 1) fail($sformatf("FC_STATUS reads %08h after the lock", v));
   reg_read(REG_MOD_STATE, v, 0);
-  if (v != (32'(st_quar) | (32'(st_sel) << 16)))
+  if (!mod_state_by_model && v != (32'(st_quar) | (32'(st_sel) << 16)))
     fail($sformatf("MOD_STATE reads %08h, backdoor state q %h s %h", v, st_quar, st_sel));
   for (int k = 0; k < TEST_PATTERN_REGS; k++) reg_read(REG_TEST_PATTERN + 4 * k, v, 0);
   for (int m = 0; m < NUM_MODULES; m++) begin
@@ -230,6 +318,14 @@ task automatic reg_sweep();
     reg_read(REG_FRAME_ERR_CNT + 4 * m, v, 0);
     reg_read(REG_CAL + 256 * m + 4 * (m % NUM_CELLS), v, 0);
   end
+  reg_read(REG_CTX_STATUS, v, 0);
+  reg_read(REG_STAGE_CRC, v, 0);
+  for (int b = 0; b <= NUM_MODULES; b++) begin
+    reg_read(REG_CORR_CNT + 4 * b, v, 0);
+    reg_read(REG_UNCORR_CNT + 4 * b, v, 0);
+  end
+  reg_read(REG_WDOG_TRIP_CNT, v, 0);
+  reg_read(REG_WDOG_LAST, v, 0);
   reg_read(REG_FC_CODE_ERR_CNT, v, 0);
   reg_read(REG_FC_PHASE_ERR_CNT, v, 0);
   reg_read(REG_TRAIN_DROP_CNT, v, 0);
@@ -251,6 +347,9 @@ task automatic finish_test(input bit sweep = 1);
     run_xings(LATENCY_XINGS + 1);
   end
   $display("FIGURE frames checked %0d, frame mismatches %0d", frames_checked, frame_mismatches);
+  $display("FIGURE register reads compared on part of their bits %0d, writes held for the model's settle rule %0d cycles",
+           n_read_masked, n_settle_waits);
+  cover_print();
   $display("RESULT %s test=%s seed=%0d errors=%0d frames=%0d", (errors == 0) ? "PASS" : "FAIL",
            test_name, seed, errors, frames_checked);
   $finish;

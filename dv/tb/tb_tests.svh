@@ -228,20 +228,31 @@ task automatic test_regs();
   run_xings(1);
   reg_read(REG_ERR_CODE, v, 0);
   if (v != 0) fail($sformatf("ERR_CODE %08h after a write", v));
-  reg_write(REG_CTX_CMD, 1, ERR_RESERVED_ADDR);
+  reg_write(REG_CTX_CMD, 0, ERR_CMD_REFUSED);  // op 0: never accepted
   run_xings(1);
   reg_read(REG_ERR_CODE, v, 0);
-  if (v != {REG_CTX_CMD, 8'h00, ERR_RESERVED_ADDR})
-    fail($sformatf("ERR_CODE %08h after CTX_CMD", v));
-  // reserved and not yet built
-  reg_write(REG_CTX_STATUS, 0, ERR_RESERVED_ADDR);
-  reg_write(REG_STAGE_CRC, 0, ERR_RESERVED_ADDR);
-  reg_write(REG_CORR_CNT, 0, ERR_RESERVED_ADDR);
-  reg_write(REG_UNCORR_CNT + 4 * (NUM_MODULES - 1), 0, ERR_RESERVED_ADDR);
-  reg_write(REG_WDOG_TRIP_CNT, 0, ERR_RESERVED_ADDR);
-  reg_write(REG_WDOG_LAST, 0, ERR_RESERVED_ADDR);
-  reg_write(REG_CTX_WIN, 0, ERR_RESERVED_ADDR);
-  reg_write(REG_STAGE_WIN + 4, 0, ERR_RESERVED_ADDR);
+  if (v != {REG_CTX_CMD, 8'h00, ERR_CMD_REFUSED})
+    fail($sformatf("ERR_CODE %08h after CTX_CMD op 0", v));
+  // context registers with the commit FSM in IDLE (Refusals, Context registers and windows)
+  reg_write(REG_CTX_CMD, {4'(NUM_MODULES), 8'(CTX_OP_STAGE)}, ERR_CMD_REFUSED);
+  reg_write(REG_CTX_CMD, {4'(0), 8'(CTX_OP_COMMIT)}, ERR_CMD_REFUSED);
+  reg_write(REG_CTX_CMD, {4'(0), 8'(CTX_OP_ABORT)}, ERR_CMD_REFUSED);
+  reg_write(REG_CTX_CMD, {4'(NUM_MODULES), 8'(CTX_OP_QUARANTINE)}, ERR_CMD_REFUSED);
+  reg_write(REG_CTX_CMD, {4'(NUM_MODULES + 1), 8'(CTX_OP_CLEAR)}, ERR_CMD_REFUSED);
+  reg_write(REG_CTX_STATUS, 0, ERR_READ_ONLY);
+  reg_write(REG_STAGE_CRC, 0, ERR_STAGE_CLOSED);
+  reg_write(REG_CORR_CNT, 0, 0);
+  reg_write(REG_UNCORR_CNT + 4 * NUM_MODULES, 0, 0);
+  reg_write(REG_CORR_CNT + 4 * (NUM_MODULES + 1), 0, ERR_RESERVED_ADDR);
+  reg_write(REG_WDOG_TRIP_CNT, 0, 0);
+  reg_write(REG_WDOG_LAST, 0, ERR_READ_ONLY);
+  reg_write(REG_CTX_WIN, 0, ERR_BANK_ACTIVE);
+  reg_write(REG_CTX_WIN + 1024 * (NUM_MODULES - 1) + 4 * (CTX_IMAGE_WORDS - 1), 0, ERR_BANK_ACTIVE);
+  reg_write(REG_CTX_WIN + 4 * CTX_IMAGE_WORDS, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_CTX_WIN + 1024 * NUM_MODULES, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_STAGE_WIN + 4, 0, ERR_STAGE_CLOSED);
+  reg_write(REG_STAGE_WIN + 4 * CTX_IMAGE_WORDS, 0, ERR_RESERVED_ADDR);
+  reg_write(REG_CTX_CMD + 12, 0, ERR_RESERVED_ADDR);
   reg_write(16'h0028, 0, ERR_RESERVED_ADDR);
   reg_write(16'h0030, 0, ERR_RESERVED_ADDR);
   reg_write(16'h0009, 0, ERR_RESERVED_ADDR);
@@ -258,7 +269,7 @@ task automatic test_regs();
   reg_read(16'h0030, v, ERR_READ_RESERVED);
   if (v != 0) fail($sformatf("reserved read returned %08h", v));
   run_xings(1);
-  reg_read(REG_CTX_STATUS, v, ERR_READ_RESERVED);
+  reg_read(16'h0034, v, ERR_READ_RESERVED);
   run_xings(1);
   reg_read(REG_ERR_CODE, v, 0);
   if (v != {16'h0030, 8'h00, ERR_READ_RESERVED})
@@ -331,6 +342,60 @@ task automatic test_regs();
   reg_read(REG_ORBIT_LEN, v, 0);
   if (v != ORBIT_LEN_RESET) fail($sformatf("ORBIT_LEN reset value reads %0d", v));
   run_xings(20);
+endtask
+
+// ---------------------------------------------------------------- reads around the commit
+// Register writes and state changes: a write requested on phase 2 of crossing j commits at the
+// end of phase 9; a read of the same register requested on phase 9 of j returns the new value,
+// one on phase 8 the old. One crossing can hold only one of the two reads (the bus answers within
+// 4 cycles), so each register is written twice: read on phase 9 after the first, on 8 after the
+// second.
+task automatic test_regs_phase9();
+  int addrs[5] = '{REG_TRAIN_LEN, REG_BCR_VALUE, REG_ORBIT_LEN, REG_TEST_PATTERN + 4 * 7,
+                   REG_CAL + 256 * (NUM_MODULES - 1) + 4 * 13};
+  int unsigned masks[5] = '{32'h0000_00FF, 32'h0000_0FFF, 32'h0000_0FFF, 32'h07FF_FFFF,
+                            32'h03FF_03FF};
+  int unsigned old_v;
+  int unsigned new_v;
+  int read_phase;
+  int x;
+  int n_checks;
+  reg_op wr;
+  reg_op rd;
+  set_state('0, '0);
+  n_checks = 0;
+  for (int k = 0; k < 5; k++) begin
+    for (int r = 0; r < 2; r++) begin
+      read_phase = (r == 0) ? CYCLES_PER_XING - 1 : CYCLES_PER_XING - 2;
+      reg_read(addrs[k], old_v, 0);
+      do begin
+        new_v = lcg_next(rng) & masks[k];
+        if (addrs[k] == REG_ORBIT_LEN) new_v = 32'(lcg_range(rng, 20, 3564));
+      end while (new_v == old_v);
+      x = xing + 1;
+      wr = reg_at(x, 2, 1, addrs[k], new_v, 0);
+      rd = reg_at(x, read_phase, 0, addrs[k], 0, 0);
+      reg_wait_done(rd);
+      n_checks++;
+      if (wr.req_xing != x || wr.req_phase != 2 || rd.req_xing != x ||
+          rd.req_phase != read_phase) begin
+        fail($sformatf("register %04h: write at (%0d, %0d), read at (%0d, %0d), planned (%0d, 2) and (%0d, %0d)",
+                       addrs[k], wr.req_xing, wr.req_phase, rd.req_xing, rd.req_phase, x, x,
+                       read_phase));
+      end else if (rd.rsp_rdata != ((r == 0) ? new_v : old_v)) begin
+        fail($sformatf("register %04h written %08h on (%0d, 2) over %08h: read on phase %0d returns %08h, expected the %s value",
+                       addrs[k], new_v, x, old_v, read_phase, rd.rsp_rdata,
+                       (r == 0) ? "new" : "old"));
+      end
+      run_xings(2);
+      reg_read(addrs[k], old_v, 0);
+      if (old_v != new_v) fail($sformatf("register %04h reads %08h after the commit of %08h",
+                                         addrs[k], old_v, new_v));
+    end
+  end
+  $display("FIGURE regs_phase9: %0d write/read pairs, read on phase 9 new and on phase 8 old",
+           n_checks);
+  run_xings(LATENCY_XINGS + 2);
 endtask
 
 // ---------------------------------------------------------------- fast commands
@@ -561,6 +626,7 @@ endtask
 
 // ---------------------------------------------------------------- SECDED upsets
 task automatic test_secded();
+  mod_state_by_model = 1;  // the double-bit word quarantines module 2 on its own
   run_xings(2);
   // while quarantined and REPORT_CORRECTED clear: no output bit depends on the flip time
   bank_flip(0, CTX_WORDS * 3 + 0, 39'h1 << 5);  // data bit, layer-1 view
@@ -826,7 +892,7 @@ task automatic test_upset();
       run_to(xing, p);
       inst  = lcg_range(rng, 0, 2);
       width = (inst == 2) ? MODULE_IDX_BITS + 1 : NUM_MODULES;
-      upset_copy(inst, lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1));
+      upset_copy(upset_target_e'(inst), lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1));
       n_upsets++;
       n_by_inst[inst]++;
     end
@@ -839,6 +905,108 @@ task automatic test_upset();
       "FIGURE upset: %0d single-copy upsets (%s %0d, %s %0d, %s %0d), VOTER_MISMATCH_CNT %0d (expected >= %0d)",
       n_upsets, names[0], n_by_inst[0], names[1], n_by_inst[1], names[2], n_by_inst[2], v,
       n_upsets);
+  if (v < n_upsets) fail($sformatf("VOTER_MISMATCH_CNT %0d below %0d upsets", v, n_upsets));
+  reg_read_unchecked(REG_ERR_STATUS, v, model_v);
+  if (!v[ERRS_VOTER]) fail($sformatf("ERR_STATUS %02h without VOTER after upsets", v));
+  if ((v & ~(32'h1 << ERRS_VOTER)) != model_v)
+    fail($sformatf("ERR_STATUS %02h, the model %02h besides VOTER", v, model_v));
+  // clear what the model does not know, so the end-of-test sweep compares the rest
+  reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
+  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
+  run_xings(2);
+  reg_read(REG_VOTER_MISMATCH_CNT, v, 0);
+  reg_read(REG_ERR_STATUS, v, 0);
+endtask
+
+// ---------------------------------------------------------------- single-event upsets, every listed register
+// One bit of one copy of a triplicated register of the Test access list, in about three of four
+// crossings, on a random phase (flip landing in phase 0..9), never on the cycle of a state write.
+// Frames must not change (the model is not told); each upset is one mismatch cycle, so
+// VOTER_MISMATCH_CNT >= upsets (equal unless the count logic adds cycles) and ERR_STATUS.VOTER
+// is set.
+task automatic test_upset_wide();
+  logic [NUM_MODULES-1:0] q;
+  logic [NUM_MODULES-1:0] s;
+  int unsigned v;
+  int unsigned model_v;
+  int n_upsets;
+  int n_by_target[UP_TARGETS];
+  int n_phase9;
+  int up_xing;
+  int n_on_commit;
+  int up_phase;
+  bit trace_upset;
+  upset_target_e target;
+  int width;
+  int p;
+  int m;
+  set_commit_target(lcg_range(rng, 0, NUM_MODULES - 1));  // every module quarantined since reset
+  for (int i = 0; i < NUM_MODULES; i++) set_align(i, lcg_range(rng, 0, 15));
+  for (int i = 0; i < 8; i++) random_config_write(-1);
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.02, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.05;
+  set_state(random_mask(20), random_mask(50) | (NUM_MODULES'(1) << commit_target));
+  n_upsets = 0;
+  n_phase9 = 0;
+  n_on_commit = 0;
+  trace_upset = $test$plusargs("TRACE_UPSET");
+  for (int i = 0; i < UP_TARGETS; i++) n_by_target[i] = 0;
+  for (int i = 0; i < run_len; i++) begin
+    if (sched_quar.size() == 0 && lcg_range(rng, 0, 39) == 0) begin
+      q = st_quar;
+      s = st_sel;
+      m = lcg_range(rng, 0, NUM_MODULES - 1);
+      if (lcg_range(rng, 0, 1) == 0) q ^= NUM_MODULES'(1) << m;
+      else s ^= NUM_MODULES'(1) << m;
+      sched_quar[xing+1] = q;
+      sched_sel[xing+1]  = s;
+    end
+    if (reg_q.size() == 0 && lcg_range(rng, 0, 19) == 0) random_config_write(xing + 1);
+    if (lcg_range(rng, 0, 3) != 0) begin
+      // the flip lands in the cycle of phase p - 1; phase STATE_PHASE is that of the state write
+      do p = lcg_range(rng, 1, 10); while (p == STATE_PHASE + 1);
+      if (p == CYCLES_PER_XING) begin
+        run_to(xing + 1, 0);
+        n_phase9++;
+      end else run_to(xing, p);
+      up_xing = (p == CYCLES_PER_XING) ? xing - 1 : xing;
+      up_phase = p - 1;
+      target = upset_target_e'(lcg_range(rng, 0, UP_TARGETS - 1));
+      width = (target == UP_COMMIT_TARGET) ? MODULE_IDX_BITS + 1 :
+          (target == UP_QUARANTINE || target == UP_SEL_STAGING) ? NUM_MODULES : 64;
+      upset_copy(target, lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1),
+                 lcg_range(rng, 0, 1023));
+      n_upsets++;
+      n_by_target[target]++;
+      if (up_phase == CYCLES_PER_XING - 1 && write_commit_xing.exists(up_xing)) begin
+        n_on_commit++;
+        $display("UPSET on a commit cycle: %s, crossing %0d", upset_name(target), up_xing);
+      end
+      if (trace_upset) begin
+        run_xings(1);
+        while (reg_q.size() != 0 || reg_cur != null) tick();
+        run_xings(1);
+        reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
+        if (v != n_upsets) begin
+          $display("UPSET TRACE: %0d upsets, count %0d after %s copy flip landing in (%0d, %0d)",
+                   n_upsets, v, upset_name(target), up_xing, up_phase);
+          n_upsets = v;
+        end
+      end
+    end
+    run_xings(1);
+  end
+  while (reg_q.size() != 0 || reg_cur != null) tick();
+  run_xings(2);
+  reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
+  for (int i = 0; i < UP_TARGETS; i++) begin
+    $display("FIGURE upset %s: %0d", upset_name(upset_target_e'(i)), n_by_target[i]);
+    if (n_by_target[i] == 0) fail($sformatf("no upset of %s", upset_name(upset_target_e'(i))));
+  end
+  $display(
+      "FIGURE upset: %0d single-copy upsets (%0d in phase 9), VOTER_MISMATCH_CNT %0d (expected >= %0d)",
+      n_upsets, n_phase9, v, n_upsets);
   if (v < n_upsets) fail($sformatf("VOTER_MISMATCH_CNT %0d below %0d upsets", v, n_upsets));
   reg_read_unchecked(REG_ERR_STATUS, v, model_v);
   if (!v[ERRS_VOTER]) fail($sformatf("ERR_STATUS %02h without VOTER after upsets", v));
@@ -890,7 +1058,7 @@ task automatic saturate_all();
       run_to(xing, p);
       inst  = lcg_range(rng, 0, 2);
       width = (inst == 2) ? MODULE_IDX_BITS + 1 : NUM_MODULES;
-      upset_copy(inst, lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1));
+      upset_copy(upset_target_e'(inst), lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1));
       n_upsets++;
       run_xings(1);
     end
@@ -972,7 +1140,7 @@ task automatic run_test(input string name);
       max_threshold = 2;
       code = FC_IDLE;
     end
-    "regs": begin
+    "regs", "regs_phase9": begin
       profile = CTX_SIGNED;
       max_threshold = 0;
       code = FC_IDLE;
@@ -1022,7 +1190,7 @@ task automatic run_test(input string name);
       max_threshold = 3;
       code = FC_IDLE;
     end
-    "upset": begin
+    "upset", "upset_wide": begin
       profile = -1;
       max_threshold = 3;
       code = FC_BCR;
@@ -1038,6 +1206,10 @@ task automatic run_test(input string name);
       code = FC_IDLE;
     end
     default: begin
+      if (ctx_test_known(name)) begin
+        run_ctx_test(name);
+        return;
+      end
       $display("RESULT FAIL test=%s seed=%0d: unknown test", name, seed);
       $finish;
     end
@@ -1049,6 +1221,7 @@ task automatic run_test(input string name);
     "align_delay": test_align_delay();
     "config": test_config();
     "regs": test_regs();
+    "regs_phase9": test_regs_phase9();
     "fc": test_fc();
     "missing": test_missing();
     "reset": test_reset();
@@ -1059,6 +1232,7 @@ task automatic run_test(input string name);
     "latency": test_latency();
     "staging": test_staging();
     "upset": test_upset();
+    "upset_wide": test_upset_wide();
     "random_wide": test_random_wide();
     "saturate_cnt": test_saturate_cnt();
     default: ;

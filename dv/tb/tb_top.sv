@@ -5,7 +5,10 @@ module tb_top;
   import trl_pkg::*;
 
   localparam int MAX_MISMATCHES = 4;
-  localparam int RSP_TIMEOUT = 4;
+  localparam int RSP_TIMEOUT = 4;  // writes and configuration reads
+  localparam int RSP_TIMEOUT_CTX = REG_RSP_MAX;  // reads of context registers and windows
+  localparam int READ_CARE_DELAY = 13;  // cycles after a read before its model compare
+  localparam int SETTLE_MAX_CYCLES = 400;  // a write held longer by the settle rule fails
   localparam int STATE_PHASE = 5;  // module-state backdoor writes land on this phase
   localparam logic [6:0] I2C_ADDR = 7'h52;
 
@@ -97,6 +100,7 @@ module tb_top;
   int fc_off_cur = -1;
   bit fc_off_all = 0;  // strobe on every phase 1..9 (counter saturation)
   int n_fc_invalid = 0;
+  int fc_class_at[int];  // crossing -> class of its command (cover), 0 none or IDLE
   int n_fc_offphase = 0;
 
   // ---------------------------------------------------------------- module state backdoor
@@ -106,6 +110,10 @@ module tb_top;
   logic [NUM_MODULES-1:0] sched_sel[int];
   int align_delay[NUM_MODULES];
   int commit_target = -1;  // module named by the commit-target backdoor, -1 none
+  bit mod_state_by_model = 0;  // module state also set by commands: MOD_STATE from the model only
+
+  // ---------------------------------------------------------------- context tests
+  int unsigned bank_img[NUM_BANKS][CTX_IMAGE_WORDS];  // image of the last backdoor load per bank
 
   // ---------------------------------------------------------------- register bus backdoor
   // Members are read through handles, which the unused-signal check does not follow.
@@ -124,6 +132,8 @@ module tb_top;
     bit          dropped      = 0;
     int          req_xing;
     int          req_phase;
+    longint      req_cycle;
+    int          settle_waits = 0;  // cycles held back while the model called the write unsettled
     int          model_err;
     int unsigned model_rdata;
     bit          rsp_ok;
@@ -134,9 +144,13 @@ module tb_top;
   /* verilator lint_on DECLFILENAME */
 
   reg_op        reg_q                                                                  [$];
+  reg_op        read_cmp_q                                                             [$];
+  int           n_read_masked = 0;  // reads compared on part of their bits (open windows)
+  int           n_settle_waits = 0;
   reg_op        reg_cur = null;
   int           reg_wait = 0;
   int           next_write_xing = 0;  // first crossing a new write may be requested in
+  bit           write_commit_xing[int];  // crossings that end with the commit of a write
   logic         bd_req_valid = 1'b0;
   logic         bd_req_write = 1'b0;
   logic  [15:0] bd_req_addr = '0;
@@ -169,6 +183,37 @@ module tb_top;
             dut.u_ctx.g_bank[b].u_bank.mem_q[i] <= bd_image[i];
           end
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- upset backdoor
+  // One bit of one copy of a trl_tmr_reg (Test access); the bit index wraps at the register width.
+`define TB_FLIP(reg_path, copy, bit_idx) \
+    reg_path.copy_q[copy][(bit_idx) % $bits(reg_path.copy_q[0])] <= \
+        ~reg_path.copy_q[copy][(bit_idx) % $bits(reg_path.copy_q[0])]
+
+  // CAL cells reached by the upset test; a generate index must be a constant, so one case each.
+  localparam int UPSET_CAL_CELLS = 4;  // cells 0, 17, 30, 47
+  int upset_cal_module = 0;
+  int upset_cal_pick = 0;  // 0..UPSET_CAL_CELLS-1
+  int upset_cal_copy = 0;
+  int upset_cal_bit = 0;
+  int upset_cal_id = 0;
+
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_cal_upset
+    always @(upset_cal_id) begin
+      if (upset_cal_module == m) begin
+        case (upset_cal_pick)
+          0: `TB_FLIP(dut.u_i2c.u_regfile.g_module[m].g_cell[0].u_cal.u_reg, upset_cal_copy,
+                      upset_cal_bit);
+          1: `TB_FLIP(dut.u_i2c.u_regfile.g_module[m].g_cell[17].u_cal.u_reg, upset_cal_copy,
+                      upset_cal_bit);
+          2: `TB_FLIP(dut.u_i2c.u_regfile.g_module[m].g_cell[30].u_cal.u_reg, upset_cal_copy,
+                      upset_cal_bit);
+          default: `TB_FLIP(dut.u_i2c.u_regfile.g_module[m].g_cell[47].u_cal.u_reg,
+                            upset_cal_copy, upset_cal_bit);
+        endcase
       end
     end
   end
@@ -220,6 +265,18 @@ module tb_top;
     errors++;
     $display("ERROR test=%s seed=%0d crossing=%0d phase=%0d: %s", test_name, seed, xing, phase,
              msg);
+  endfunction
+
+  // Cover class of a strobed code: 0 IDLE, 1 BCR, 2 RESYNC, 3 TEST, 4 LINK_RESET, 5 invalid.
+  function automatic int fc_class(input int code);
+    case (code)
+      int'(FC_IDLE): return 0;
+      int'(FC_BCR): return 1;
+      int'(FC_RESYNC): return 2;
+      int'(FC_TEST): return 3;
+      int'(FC_LINK_RESET): return 4;
+      default: return 5;
+    endcase
   endfunction
 
   function automatic bit fc_code_valid(input int code);
@@ -451,6 +508,7 @@ module tb_top;
       end
     end
     if (!all_train) measure_frame(t);
+    ctx_frame_hook(t, train);
   endfunction
 
   function automatic void monitor_cycle();
@@ -539,6 +597,7 @@ module tb_top;
     fc_code   = (code >= 0) ? 8'(code) : 8'(lcg_next(rng));
     if (code >= 0) begin
       trl_model_fc(xing, code);
+      fc_class_at[xing] = fc_class(code);
       if (!fc_code_valid(code)) n_fc_invalid++;
     end
     fc_off_cur = -1;
@@ -606,12 +665,12 @@ module tb_top;
     exp_ok = (op.model_err == 0);
     if (trace_reg) begin
       $display(
-          "REG %s %04h data %08h at (%0d, %0d): model err %02h rdata %08h, DUT ok %0d err %02h rdata %08h",
+          "REG %s %04h data %08h at (%0d, %0d): model err %02h rdata %08h, DUT ok %0d err %02h rdata %08h (time %0t)",
           op.write ? "write" : "read ", op.addr, op.data, op.req_xing, op.req_phase, op.model_err,
-          op.model_rdata, op.rsp_ok, op.rsp_err, op.rsp_rdata);
+          op.model_rdata, op.rsp_ok, op.rsp_err, op.rsp_rdata, $time);
     end
-    if (op.rsp_ok != exp_ok || (!exp_ok && op.rsp_err != op.model_err) ||
-        (!op.write && !op.no_check && op.rsp_rdata != op.model_rdata)) begin
+    if (!op.write && !op.no_check) read_cmp_q.push_back(op);  // data compared under read_care
+    if (op.rsp_ok != exp_ok || (!exp_ok && op.rsp_err != op.model_err)) begin
       fail($sformatf(
            "register %s %04h data %08h requested (%0d, %0d): expected ok %0d err %02h rdata %08h, seen ok %0d err %02h rdata %08h",
            op.write ? "write" : "read",
@@ -648,23 +707,62 @@ module tb_top;
     end
   endfunction
 
+  // Read data against the model, READ_CARE_DELAY cycles after the request, on the bits the
+  // specification fixes (trl_model_read_care).
+  function automatic void read_cmp(input bit flush = 0);
+    reg_op       op;
+    int unsigned care;
+    while (read_cmp_q.size() != 0 &&
+           (flush || cycle >= read_cmp_q[0].req_cycle + longint'(READ_CARE_DELAY))) begin
+      op = read_cmp_q.pop_front();
+      care = trl_model_read_care(op.req_xing, op.req_phase, op.addr);
+      if (care != 32'hFFFF_FFFF) n_read_masked++;
+      if (((op.rsp_rdata ^ op.model_rdata) & care) != 0) begin
+        fail($sformatf(
+             "register read %04h requested (%0d, %0d): expected %08h (care %08h), seen %08h",
+             op.addr,
+             op.req_xing,
+             op.req_phase,
+             op.model_rdata,
+             care,
+             op.rsp_rdata
+             ));
+      end
+    end
+  endfunction
+
+  function automatic bit is_ctx_read(input int addr);
+    return (addr >= int'(REG_CTX_CMD) && addr < int'(REG_CTX_CMD) + 16) ||
+        (addr >= int'(REG_CTX_WIN) && addr < 32'h8000);
+  endfunction
+
+  // Context writes the model answers only outside the windows the specification leaves open.
+  function automatic bit needs_settle(input int addr);
+    return addr == int'(REG_CTX_CMD) || addr == int'(REG_STAGE_CRC) ||
+        (addr >= int'(REG_STAGE_WIN) && addr < 32'h8000) ||
+        (addr >= int'(REG_ALIGN_DELAY) && addr < int'(REG_ALIGN_DELAY) + 64);
+  endfunction
+
   function automatic void reg_fsm();
     reg_op op;
     bit    ready;
     bit    rsp;
+    int    timeout;
     rsp = dut.u_i2c.reg_bus.rsp_valid;
     bd_req_valid = 1'b0;
+    read_cmp();
     if (reg_cur != null) begin
       reg_wait++;
+      timeout = (!reg_cur.write && is_ctx_read(reg_cur.addr)) ? RSP_TIMEOUT_CTX : RSP_TIMEOUT;
       if (rsp === 1'b1) begin
         reg_complete(reg_cur);
         reg_cur = null;
-      end else if (reg_wait > RSP_TIMEOUT) begin
+      end else if (reg_wait > timeout) begin
         fail($sformatf(
              "no response to register %s %04h within %0d cycles",
              reg_cur.write ? "write" : "read",
              reg_cur.addr,
-             RSP_TIMEOUT
+             timeout
              ));
         reg_cur.done = 1;
         reg_cur.dropped = 1;
@@ -679,16 +777,31 @@ module tb_top;
     // One write buffer, committed at the end of phase 9: a write on phase 9 of crossing j is
     // committed at the end of crossing j + 1 and holds the buffer until then.
     if (op.write && !op.busy_ok && xing < next_write_xing) ready = 0;
+    if (ready && op.write && needs_settle(op.addr) &&
+        trl_model_write_settled(xing, phase, op.addr, op.data) == 0) begin
+      op.settle_waits++;
+      n_settle_waits++;
+      ready = 0;
+      if (op.settle_waits > SETTLE_MAX_CYCLES) begin
+        fail($sformatf("write %04h data %08h held %0d cycles: the model keeps its answer open",
+                       op.addr, op.data, op.settle_waits));
+        void'(reg_q.pop_front());
+        op.done = 1;
+        op.dropped = 1;
+      end
+    end
     if (!ready) return;
     void'(reg_q.pop_front());
     op.req_xing  = xing;
     op.req_phase = phase;
+    op.req_cycle = cycle;
     bd_req_valid = 1'b1;
     bd_req_write = op.write;
     bd_req_addr  = 16'(op.addr);
     bd_req_wdata = op.data;
     if (op.write) begin
       op.model_err = trl_model_reg_write(xing, phase, op.addr, op.data);
+      if (op.model_err == 0) write_commit_xing[(phase == CYCLES_PER_XING - 1) ? xing + 1 : xing] = 1;
       next_write_xing = (phase == CYCLES_PER_XING - 1) ? xing + 2 : xing + 1;
     end else begin
       op.model_err = trl_model_reg_read(xing, phase, op.addr, op.model_rdata);
@@ -751,6 +864,9 @@ module tb_top;
 
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_rst.svh"
+  `include "tb_tests_ctx.svh"
+  `include "tb_tests_pack.svh"
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -768,6 +884,8 @@ module tb_top;
     rng = seed_state(seed, 32'h7A11);
     $display("TEST %s seed %0d build N=%0d L=%0d C=%0d G=%0d K=%0d", test_name, seed, NUM_MODULES,
              NUM_LANES, LINK_BITS, GUARANTEE_BITS, KEEP_MIN);
-    run_test(test_name);
+    if (test_name == "reset_upset") run_reset_upset();  // in tb_tests_rst.svh
+    else if (test_name == "fairness_share") run_fairness_share();  // in tb_tests_pack.svh
+    else run_test(test_name);
   end
 endmodule

@@ -2,7 +2,9 @@
 // the reference model's packer. Plusargs: +seed=<n> (default 1), +xings=<n> (default 2000),
 // +hold_desc (hold the last descriptor between valids instead of driving random bits),
 // +no_resync (no RESYNC, for the fairness figure without restarts), +no_dummy (no strobes with
-// xmeta.valid = 0 before aligned crossing 0, as trl_fmt sends them).
+// xmeta.valid = 0 before aligned crossing 0, as trl_fmt sends them), +no_scenarios (random part
+// only). After the random part: the review case and saturated loads with random quarantine
+// subsets, SCEN_XINGS crossings each, with the fair-share deviation of the test plan.
 module tb_pack;
   import trl_pkg::*;
 
@@ -20,7 +22,8 @@ module tb_pack;
   );
 
   localparam int unsigned MAX_XINGS = 20000;
-  localparam int unsigned XING_ARRAY = MAX_XINGS + 8;
+  localparam int unsigned SCEN_XINGS = 4096;  // per scenario part
+  localparam int unsigned XING_ARRAY = MAX_XINGS + 2 * SCEN_XINGS + 8;
   localparam int unsigned DESC_XINGS = 5;  // descriptors of aligned crossing t at (t+5, 1)
   localparam int unsigned DESC_PHASE = 1;
   localparam int unsigned EVT_PHASE = 1;
@@ -28,6 +31,10 @@ module tb_pack;
   localparam int unsigned MAX_REPORTS = 5;
   localparam int unsigned TRAIN_MAX = 16;
   localparam int unsigned MAX_QUAR = 5;  // quarantine subsets of 1 to 5 modules
+  localparam int unsigned FILL_MAX = 4;  // latents per filler module of the review case
+  localparam int unsigned QUAR_SEG_MIN = 32;  // crossings per quarantine subset
+  localparam int unsigned QUAR_SEG_SPAN = 129;
+  localparam int unsigned FAIR_TARGET = 100;  // bits
 
   typedef enum int unsigned {
     ClsFull,    // all twelve latents present
@@ -35,7 +42,8 @@ module tb_pack;
     ClsTies,    // small values, many ties
     ClsEmpty,   // nothing above the threshold
     ClsQuar,    // header only
-    ClsCount
+    ClsCount,
+    ClsExact    // exactly want_q latents present (scenario parts)
   } mod_class_e;
 
   typedef enum int unsigned {
@@ -45,6 +53,20 @@ module tb_pack;
     ModeMix,
     ModeCount
   } seg_mode_e;
+
+  typedef enum int unsigned {
+    PartRandom,  // random segments, +xings crossings
+    PartReview,  // review case: i in every partial round, two groups taking turns
+    PartQuar,    // all full, random quarantine subsets
+    PartCount
+  } part_e;
+
+  typedef enum int unsigned {
+    RoleI,
+    RoleEven,  // 12 latents on even crossings, n_low on odd
+    RoleOdd,
+    RoleFill
+  } role_e;
 
   // ---------------------------------------------------------------- clock, DUT, checker
   logic clk;
@@ -61,6 +83,7 @@ module tb_pack;
   trl_pack u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .rst_tmr_ni ({TMR_COPIES{rst_n}}),
       .timing     (timing),
       .desc       (desc),
       .lane_data_o(lane_data),
@@ -108,6 +131,12 @@ module tb_pack;
   bit report_corrected_q;
   int unsigned train_left_q;
   int unsigned bc_q;
+  bit no_scenarios;
+  int unsigned total_xings;
+  int unsigned want_q[NUM_MODULES];
+  role_e role_q[NUM_MODULES];
+  int unsigned fill_n_q[NUM_MODULES];
+  int unsigned role_i;
   // statistics
   int unsigned n_resync;
   int unsigned n_train;
@@ -116,6 +145,22 @@ module tb_pack;
   longint unsigned granted_sum[NUM_MODULES];
   bit overloaded_all[NUM_MODULES];
   longint unsigned spread_max;
+  // fair-share deviation per part: quanta granted and fair shares in 1/S quantum
+  longint fair_got[PartCount][NUM_MODULES];
+  longint fair_share[PartCount][NUM_MODULES];
+  bit fair_in_p[PartCount][NUM_MODULES];
+  bit fair_trunc_all[PartCount][NUM_MODULES];
+  int unsigned fair_p_rounds[PartCount];
+  longint seg_got[NUM_MODULES];  // current quarantine subset
+  longint seg_share[NUM_MODULES];
+  bit seg_in_p[NUM_MODULES];
+  bit seg_trunc_all[NUM_MODULES];
+  real seg_spread_max;
+  longint seg_a_max;  // (a) within one subset, bits
+  int unsigned n_segs;
+  int unsigned n_fair_bad;  // model grants not following steps 1-3 of the rule
+  int unsigned i_in_p;
+  int unsigned i_won;
 
   function automatic void new_segment();
     int unsigned nq;
@@ -146,6 +191,221 @@ module tb_pack;
     end
   endfunction
 
+  function automatic part_e part_of(input int unsigned t);
+    if (t < num_xings) return PartRandom;
+    if (t < num_xings + SCEN_XINGS) return PartReview;
+    return PartQuar;
+  endfunction
+
+  // S = lcm(1..N): p / |P| is a whole number of 1/S quanta.
+  function automatic longint share_unit();
+    longint s;
+    longint a;
+    longint b;
+    longint r;
+    s = 1;
+    for (int k = 2; k <= NUM_MODULES; k++) begin
+      a = s;
+      b = k;
+      while (b != 0) begin
+        r = a % b;
+        a = b;
+        b = r;
+      end
+      s = s / a * k;
+    end
+    return s;
+  endfunction
+
+  // Review case latent count of the two groups' low crossings: K + 1 (one quantum wanted); the
+  // 3-module build has no spare quanta then, so 1 (within G).
+  function automatic int unsigned low_n();
+    return (NUM_MODULES == 3) ? 1 : KEEP_MIN + 1;
+  endfunction
+
+  // Review case roles, shuffled over the indices: i; N / 4 (at least 1) modules with 12 latents
+  // on even crossings and low_n on odd, as many the reverse; fillers within G: N = 12 five with
+  // U{1..4} latents redrawn until they sum to 13, N = 4 one with 4, N = 3 none.
+  function automatic void review_roles();
+    int unsigned perm[NUM_MODULES];
+    int unsigned tmp;
+    int unsigned k;
+    int unsigned group;
+    int unsigned n_fill;
+    int unsigned total;
+    int unsigned sum;
+    for (int m = 0; m < NUM_MODULES; m++) perm[m] = m;
+    for (int m = NUM_MODULES - 1; m > 0; m--) begin
+      k = rnd(m + 1);
+      tmp = perm[m];
+      perm[m] = perm[k];
+      perm[k] = tmp;
+    end
+    group = (NUM_MODULES / 4 > 0) ? NUM_MODULES / 4 : 1;
+    n_fill = NUM_MODULES - 1 - 2 * group;
+    total = (n_fill == 1) ? FILL_MAX : 13;
+    role_i = perm[0];
+    role_q[perm[0]] = RoleI;
+    for (int g = 0; g < group; g++) begin
+      role_q[perm[1+g]] = RoleEven;
+      role_q[perm[1+group+g]] = RoleOdd;
+    end
+    if (n_fill > 0) begin
+      do begin
+        sum = 0;
+        for (int f = 0; f < n_fill; f++) begin
+          k = perm[1+2*group+f];
+          role_q[k] = RoleFill;
+          fill_n_q[k] = (n_fill == 1) ? total : 1 + rnd(FILL_MAX);
+          sum += fill_n_q[k];
+        end
+      end while (sum != total);
+    end
+  endfunction
+
+  function automatic int unsigned plan_n(input int m, input int unsigned t);
+    case (role_q[m])
+      RoleI:    return NUM_LATENTS;
+      RoleEven: return (t % 2 == 0) ? NUM_LATENTS : low_n();
+      RoleOdd:  return (t % 2 == 1) ? NUM_LATENTS : low_n();
+      default:  return fill_n_q[m];
+    endcase
+  endfunction
+
+  // Quarantine part: a new subset of 1..min(5, N - 1) modules; the rest all full, or in every
+  // other subset (by a coin) each full or a random class, so that N = 4 has partial rounds too.
+  function automatic void new_quar_segment();
+    int unsigned nq;
+    int unsigned pick;
+    bit mixed;
+    seg_left_q = QUAR_SEG_MIN + rnd(QUAR_SEG_SPAN);
+    mixed = rnd(2) != 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      cls_q[m] = (mixed && rnd(2) != 0) ? mod_class_e'(rnd(ClsQuar)) : ClsFull;
+    end
+    nq = 1 + rnd((NUM_MODULES - 1 < MAX_QUAR) ? NUM_MODULES - 1 : MAX_QUAR);
+    while (nq > 0) begin
+      pick = rnd(NUM_MODULES);
+      if (cls_q[pick] != ClsQuar) begin
+        cls_q[pick] = ClsQuar;
+        nq--;
+      end
+    end
+  endfunction
+
+  function automatic real spread_of(input longint got[NUM_MODULES],
+                                    input longint share[NUM_MODULES], input bit in_p[NUM_MODULES],
+                                    output int unsigned n_in_p);
+    real lo;
+    real hi;
+    real dev;
+    lo = 0.0;
+    hi = 0.0;
+    n_in_p = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!in_p[m]) continue;
+      dev = 6.0 * real'(got[m] - share[m]) / real'(share_unit());
+      if (n_in_p == 0 || dev < lo) lo = dev;
+      if (n_in_p == 0 || dev > hi) hi = dev;
+      n_in_p++;
+    end
+    return hi - lo;
+  endfunction
+
+  function automatic void seg_close();
+    int unsigned n_in_p;
+    int unsigned n_tr;
+    longint lo;
+    longint hi;
+    longint bits;
+    real sp;
+    sp = spread_of(seg_got, seg_share, seg_in_p, n_in_p);
+    if (n_in_p > 0 && sp > seg_spread_max) seg_spread_max = sp;
+    n_tr = 0;
+    lo   = 0;
+    hi   = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!seg_trunc_all[m]) continue;
+      bits = 6 * seg_got[m] / share_unit();
+      if (n_tr == 0 || bits < lo) lo = bits;
+      if (n_tr == 0 || bits > hi) hi = bits;
+      n_tr++;
+    end
+    if (n_tr > 1 && hi - lo > seg_a_max) seg_a_max = hi - lo;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      seg_got[m] = 0;
+      seg_share[m] = 0;
+      seg_in_p[m] = 0;
+      seg_trunc_all[m] = 1'b1;
+    end
+  endfunction
+
+  // Fairness sums of one crossing from the bench's own descriptors (steps 1-3 of Packer: x, q,
+  // l, p, P) and the model's grants: fair share x_m outside P, l + p / |P| in P.
+  function automatic void fair_update(input int unsigned t, input int hdr[NUM_MODULES],
+                                      input int unsigned cnt[NUM_MODULES],
+                                      input int granted[NUM_MODULES]);
+    part_e  part;
+    int     x       [NUM_MODULES];
+    int     len;
+    int     used;
+    int     q;
+    int     lvl;
+    int     sum;
+    int     p;
+    int     np;
+    int     base;
+    int     winners;
+    longint s;
+    longint share;
+    part = part_of(t);
+    s = share_unit();
+    used = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      len  = (hdr[m] != 0) ? HDR_BITS : BASE_PKT_BITS + LATENT_BITS * cnt[m];
+      x[m] = (len > GUARANTEE_BITS) ? cnt[m] - KEEP_MIN : 0;
+      used += (len > GUARANTEE_BITS) ? BASE_PKT_BITS + LATENT_BITS * KEEP_MIN : len;
+    end
+    q   = (LINK_BITS - used) / LATENT_BITS;
+    lvl = 0;
+    forever begin
+      sum = 0;
+      for (int m = 0; m < NUM_MODULES; m++) sum += (x[m] < lvl + 1) ? x[m] : lvl + 1;
+      if (lvl >= NUM_LATENTS || sum > q) break;
+      lvl++;
+    end
+    sum = 0;
+    np  = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      sum += (x[m] < lvl) ? x[m] : lvl;
+      np += (x[m] > lvl) ? 1 : 0;
+    end
+    p = (np == 0) ? 0 : q - sum;
+    if (np > 0) fair_p_rounds[part]++;
+    winners = 0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      base = (x[m] < lvl) ? x[m] : lvl;
+      if (x[m] > lvl && granted[m] == base + 1) winners++;
+      else if (granted[m] != base) n_fair_bad++;
+      share = (x[m] > lvl) ? longint'(lvl) * s + longint'(p) * s / longint'(np) : longint'(x[m]) * s;
+      fair_got[part][m] += longint'(granted[m]) * s;
+      fair_share[part][m] += share;
+      if (x[m] > lvl) fair_in_p[part][m] = 1'b1;
+      if (granted[m] >= x[m]) fair_trunc_all[part][m] = 1'b0;
+      if (part == PartQuar) begin
+        seg_got[m] += longint'(granted[m]) * s;
+        seg_share[m] += share;
+        if (x[m] > lvl) seg_in_p[m] = 1'b1;
+        if (granted[m] >= x[m]) seg_trunc_all[m] = 1'b0;
+      end
+    end
+    if (winners != p) n_fair_bad++;
+    if (part == PartReview && x[role_i] > lvl) begin
+      i_in_p++;
+      i_won += (granted[role_i] > lvl) ? 1 : 0;
+    end
+  endfunction
+
   // Crossing metadata of aligned crossing t, made when its event is due at (t+1, 1).
   function automatic xing_meta_t make_xmeta(input int unsigned t);
     xing_meta_t meta;
@@ -157,10 +417,11 @@ module tb_pack;
       train_left_q--;
     end
     if (rnd(150) == 0) train_left_q = 1 + rnd(TRAIN_MAX);  // LINK_RESET, restarts a window
+    if (t >= num_xings) train_left_q = 0;  // scenario parts: no training, no RESYNC
     meta.valid = 1'b1;
     meta.bc = BC_BITS'(bc_q);
     meta.test = rnd(30) == 0;
-    meta.resync = rnd(40) == 0 && !no_resync;
+    meta.resync = rnd(40) == 0 && !no_resync && t < num_xings;
     meta.train = train_left_q > 0;
     meta.report_corrected = 1'b0;  // filled from CTRL at the stamp
     return meta;
@@ -182,23 +443,57 @@ module tb_pack;
     int is_train;
     longint unsigned lo;
     longint unsigned hi;
-    if (seg_left_q == 0) new_segment();
+    int unsigned cnt[NUM_MODULES];
+    bit chosen[NUM_LATENTS];
+    int unsigned k;
+    part_e part;
+    part = part_of(t);
+    if (part == PartRandom) begin
+      if (seg_left_q == 0) new_segment();
+    end else if (part == PartReview) begin
+      if (t == num_xings) review_roles();
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        cls_q[m]  = ClsExact;
+        want_q[m] = plan_n(m, t);
+      end
+      seg_left_q = 1;
+    end else begin
+      if (t == num_xings + SCEN_XINGS || seg_left_q == 0) begin
+        if (t != num_xings + SCEN_XINGS) seg_close();
+        new_quar_segment();
+        n_segs += (t < total_xings) ? 1 : 0;
+      end
+    end
     seg_left_q--;
     meta = xmeta_of[t];
     meta.report_corrected = report_corrected_q;
     for (int m = 0; m < NUM_MODULES; m++) begin
       case (cls_q[m])
         ClsFull:  thr = 0;
+        ClsExact: thr = 0;
         ClsTies:  thr = rnd(4);
         ClsEmpty: thr = 2 ** LATENT_BITS - 1;
         default:  thr = rnd(2 ** LATENT_BITS);
       endcase
+      if (cls_q[m] == ClsExact) begin  // want_q[m] latents at random places, the rest 0
+        for (int n = 0; n < NUM_LATENTS; n++) chosen[n] = 1'b0;
+        k = 0;
+        while (k < want_q[m]) begin
+          int unsigned j;
+          j = rnd(NUM_LATENTS);
+          if (!chosen[j]) begin
+            chosen[j] = 1'b1;
+            k++;
+          end
+        end
+      end
       count = 0;
       for (int n = 0; n < NUM_LATENTS; n++) begin
         case (cls_q[m])
-          ClsFull: value[n] = 1 + rnd(2 ** LATENT_BITS - 1);
-          ClsTies: value[n] = rnd(8);
-          default: value[n] = rnd(2 ** LATENT_BITS);
+          ClsFull:  value[n] = 1 + rnd(2 ** LATENT_BITS - 1);
+          ClsExact: value[n] = chosen[n] ? 1 + rnd(2 ** LATENT_BITS - 1) : 0;
+          ClsTies:  value[n] = rnd(8);
+          default:  value[n] = rnd(2 ** LATENT_BITS);
         endcase
         dsc[m].latent[n]  = LATENT_BITS'(value[n]);
         dsc[m].present[n] = value[n] > thr;
@@ -214,8 +509,9 @@ module tb_pack;
         dsc[m].rank[n] = RANK_BITS'(dsc[m].present[n] ? rank : rnd(2 ** RANK_BITS));
       end
       dsc[m].count = COUNT_BITS'(count);
+      cnt[m] = count;
       dsc[m].header_only = cls_q[m] == ClsQuar ||
-          (!heavy[m] && rnd(100) == 0);  // poisoned now and then
+          (!heavy[m] && part == PartRandom && rnd(100) == 0);  // poisoned now and then
       dsc[m].len = LEN_BITS'(dsc[m].header_only ? HDR_BITS : BASE_PKT_BITS + LATENT_BITS * count);
       dsc[m].c_flag = report_corrected_q && rnd(4) == 0;
       for (int n = 0; n < NUM_LATENTS; n++) begin
@@ -224,7 +520,8 @@ module tb_pack;
       end
       hdr[m] = int'(dsc[m].header_only);
       cfl[m] = int'(dsc[m].c_flag);
-      if (dsc[m].header_only || 32'(dsc[m].len) <= GUARANTEE_BITS) overloaded_all[m] = 1'b0;
+      if (part == PartRandom && (dsc[m].header_only || 32'(dsc[m].len) <= GUARANTEE_BITS))
+        overloaded_all[m] = 1'b0;
     end
     is_train = trl_model_pack_frame(int'(meta.resync), int'(meta.train), int'(meta.bc), lat, pres,
                                     hdr, cfl, words, granted);
@@ -233,12 +530,14 @@ module tb_pack;
     end
     exp_words[t] = words;
     exp_train[t] = is_train != 0;
-    if (t >= num_xings) begin  // drives the stream to the end of the last frame only
+    if (t >= total_xings) begin  // drives the stream to the end of the last frame only
       n_train_extra += is_train != 0 ? 1 : 0;
       return;
     end
     n_resync += meta.resync ? 1 : 0;
     n_train += is_train != 0 ? 1 : 0;
+    fair_update(t, hdr, cnt, granted);
+    if (part != PartRandom) return;
     // fairness over the modules overloaded in every crossing so far
     lo = '1;
     hi = 0;
@@ -272,6 +571,8 @@ module tb_pack;
     hold_desc = $test$plusargs("hold_desc");
     no_resync = $test$plusargs("no_resync");
     no_dummy = $test$plusargs("no_dummy");
+    no_scenarios = $test$plusargs("no_scenarios");
+    total_xings = num_xings + (no_scenarios ? 0 : 2 * SCEN_XINGS);
     rng_q = 64'h9E3779B97F4A7C15 * (longint'(seed) + 1);
     rst_n = 1'b0;
     trl_model_pack_reset(NUM_MODULES);
@@ -281,7 +582,24 @@ module tb_pack;
     for (int m = 0; m < NUM_MODULES; m++) begin
       overloaded_all[m] = 1'b1;
       granted_sum[m] = 0;
+      seg_got[m] = 0;
+      seg_share[m] = 0;
+      seg_in_p[m] = 1'b0;
+      seg_trunc_all[m] = 1'b1;
+      for (int pt = 0; pt < PartCount; pt++) begin
+        fair_got[pt][m] = 0;
+        fair_share[pt][m] = 0;
+        fair_in_p[pt][m] = 1'b0;
+        fair_trunc_all[pt][m] = 1'b1;
+      end
     end
+    for (int pt = 0; pt < PartCount; pt++) fair_p_rounds[pt] = 0;
+    seg_spread_max = 0.0;
+    seg_a_max = 0;
+    n_segs = 0;
+    n_fair_bad = 0;
+    i_in_p = 0;
+    i_won = 0;
     seg_left_q = 0;
     train_left_q = 0;
     bc_q = 0;
@@ -299,7 +617,7 @@ module tb_pack;
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3 + rnd(8)) @(posedge clk);
-    for (int unsigned x = 0; x < num_xings + DESC_XINGS + 1; x++) begin
+    for (int unsigned x = 0; x < total_xings + DESC_XINGS + 1; x++) begin
       for (int unsigned p = 0; p < CYCLES_PER_XING; p++) begin
         running <= 1'b1;
         cur_x <= x;
@@ -364,7 +682,7 @@ module tb_pack;
       end
       if (health.train_drop) n_drop++;
       if (health.mismatch_pack) n_mismatch_pack++;
-      if (t >= 0 && t < int'(num_xings)) begin
+      if (t >= 0 && t < int'(total_xings)) begin
         for (int l = 0; l < NUM_LANES; l++) begin
           seen_words[cur_p*NUM_LANES+l] = int'(lane_data[l]);
         end
@@ -413,6 +731,53 @@ module tb_pack;
     return v;
   endfunction
 
+  // Figures (a) (spread of the quanta above K between modules truncated in every crossing of
+  // the part) and (b) (fair-share deviation spread); returns 0 when a scenario part misses 100.
+  function automatic bit fair_report();
+    string names[PartCount] = '{"random (information)", "review case", "quarantine subsets"};
+    int unsigned n_in_p;
+    int unsigned n_tr;
+    longint lo;
+    longint hi;
+    longint s;
+    real sp;
+    string devs;
+    bit ok;
+    ok = 1'b1;
+    s  = share_unit();
+    for (int pt = 0; pt < PartCount; pt++) begin
+      if (pt != PartRandom && no_scenarios) continue;
+      n_tr = 0;
+      lo   = 0;
+      hi   = 0;
+      devs = "";
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        devs = {
+          devs,
+          $sformatf(" %0d:%0.1f", m, 6.0 * real'(fair_got[pt][m] - fair_share[pt][m]) / real'(s))
+        };
+        if (!fair_trunc_all[pt][m]) continue;
+        if (n_tr == 0 || 6 * fair_got[pt][m] / s < lo) lo = 6 * fair_got[pt][m] / s;
+        if (n_tr == 0 || 6 * fair_got[pt][m] / s > hi) hi = 6 * fair_got[pt][m] / s;
+        n_tr++;
+      end
+      sp = spread_of(fair_got[pt], fair_share[pt], fair_in_p[pt], n_in_p);
+      $display(
+          "tb_pack: fairness N=%0d seed %0d %s: (a) %0d modules truncated in every crossing, spread %0d bits; (b) fair-share deviation spread %0.1f bits over %0d modules in P, %0d partial rounds",
+          NUM_MODULES, seed, names[pt], n_tr, hi - lo, sp, n_in_p, fair_p_rounds[pt]);
+      $display("tb_pack:   deviation module:bits%s", devs);
+      if (pt != PartRandom && ((n_tr > 1 && hi - lo > FAIR_TARGET) || sp > real'(FAIR_TARGET)))
+        ok = 1'b0;
+    end
+    if (!no_scenarios) begin
+      $display(
+          "tb_pack: fairness N=%0d seed %0d review case: module i = %0d in P in %0d of %0d crossings, won %0d partial quanta; quarantine subsets: %0d, largest within one subset (a) %0d bits, (b) %0.1f bits",
+          NUM_MODULES, seed, role_i, i_in_p, SCEN_XINGS, i_won, n_segs, seg_a_max, seg_spread_max);
+      if (seg_spread_max > real'(FAIR_TARGET) || seg_a_max > FAIR_TARGET) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   task automatic finish_run();
     longint unsigned lo;
     longint unsigned hi;
@@ -434,11 +799,15 @@ module tb_pack;
              spread_max);
     pass = n_mismatch == 0 && n_sof_err == 0 && n_drop >= n_train &&
         n_drop <= n_train + n_train_extra && n_mismatch_pack == 0 &&
-        n_frames == num_xings;
+        n_frames == total_xings && n_fair_bad == 0;
+    if (!no_scenarios) begin
+      seg_close();
+      pass &= fair_report() && i_in_p == SCEN_XINGS;
+    end else void'(fair_report());
     $display(
-        "tb_pack N=%0d seed=%0d crossings=%0d frames=%0d training=%0d resync=%0d truncated=%0d mismatches=%0d sof_errors=%0d train_drop=%0d/%0d mismatch_pack=%0d %s",
-        NUM_MODULES, seed, num_xings, n_frames, n_train, n_resync, n_trunc, n_mismatch, n_sof_err,
-        n_drop, n_train, n_mismatch_pack, pass ? "PASS" : "FAIL");
+        "tb_pack N=%0d seed=%0d crossings=%0d frames=%0d training=%0d resync=%0d truncated=%0d mismatches=%0d sof_errors=%0d train_drop=%0d/%0d mismatch_pack=%0d grants_off_rule=%0d %s",
+        NUM_MODULES, seed, total_xings, n_frames, n_train, n_resync, n_trunc, n_mismatch,
+        n_sof_err, n_drop, n_train, n_mismatch_pack, n_fair_bad, pass ? "PASS" : "FAIL");
     if (!pass) $fatal(1, "tb_pack failed");
     $finish;
   endtask
