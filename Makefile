@@ -9,7 +9,7 @@ LINT_WAIVERS := rtl/trl_lint.vlt
 all: ci
 # CI: the independent parts side by side, then the top-level runs (whose last line is the count).
 ci:
-	$(MAKE) -j4 lint elab model-test unit_pack tb-build
+	$(MAKE) -j4 lint elab model-test unit_pack unit_i2c tb-build
 	$(MAKE) tb-test
 
 # ---------------------------------------------------------------- lint
@@ -32,6 +32,7 @@ elab-%:
 # ---------------------------------------------------------------- test
 include dv/tb/tb.mk
 include dv/unit/pack.mk
+include dv/unit/i2c.mk
 
 model-test:
 	@mkdir -p $(BUILD)/model
@@ -39,7 +40,7 @@ model-test:
 	  dv/model/trl_model_test.c $(filter-out dv/model/trl_model_test.c,$(wildcard dv/model/*.c)) -lm
 	$(BUILD)/model/trl_model_test
 
-test: model-test unit_pack tb-test
+test: model-test unit_pack unit_i2c tb-test
 
 # ---------------------------------------------------------------- synth (outside CI)
 synth:

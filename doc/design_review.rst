@@ -21,8 +21,9 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - Packer fairness: a one-bit "owed" flag with rotation lets the spread of extra bits between
        saturated modules reach about 2,058 bits over 4,096 crossings (limit 100).
      - serious
-     - Level bit A per module, A = 0 served first, rotation breaks ties; levels kept when there
-       is no partial round (Packets and lane frame, Packer, step 5).
+     - Level bit A per module, A = 0 served first, rotation breaks ties. Replaced after the
+       second review (case S3 below) by a deficit per module against its fair share of each
+       partial round (Packets and lane frame, Packer, steps 4 and 5).
      - ``large/fairness`` (all saturated; all saturated with one quarantined; modules 0 and 1
        full with the rest at 40 %; module 0 full with the rest at 40 %, guarantee never cut),
        ``unit_pack`` (random quarantine subsets, N = 12, 4, 3), ``model-test``
@@ -40,7 +41,9 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - serious
      - RETURN until the last staging-select frame leaves S4; module CLEAR waits for its
        unquarantined frames.
-     - not yet built (commit FSM and CLEAR)
+     - ``small/ctx_clear_offset`` (CLEAR issued at every crossing offset after QUARANTINE and
+       after COPY, every frame against the model), ``small/ctx_clear_scrub``; the bound
+       checker ``trl_ctx_checker`` (bank zero when CLEAR_DONE rises, not before the tenth row)
    * - 4
      - Reset: unreset banks streamed through the decoders raise hundreds of events; from X the
        counters and ``alarm_o`` stay X.
@@ -49,19 +52,21 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - ``small/reset``, ``large/reset`` (random initial state, resets under traffic; after the
        last reset every counter equals the model's count from zero and ``alarm_o`` equals
        ERR_STATUS); ``alarm_o`` is not checked in the cycles right after reset; the netlist
-       X-start run is not yet built (release flow)
+       X-start run is not yet built (release flow); ``small/ctx_reset``, ``large/ctx_reset``
+       (reset with live modules, banks, commits and counters, then every counter zero)
    * - 5
      - A swap releases an auto-quarantined module, then its last old-select frame re-quarantines
        it.
      - serious
-     - A poisoned frame quarantines only when not already quarantined and the bad word is in
-       the bank its newest frames select.
-     - not yet built (automatic quarantine, commit)
+     - An uncorrectable word quarantines its module only when it is in the bank the module's
+       newest frames select (Context store operations, Scrub and upsets).
+     - ``small/ctx_requar`` (double-bit upset, automatic quarantine, stage and commit with no
+       clear: the module resumes at the swap, frames against the model)
    * - 6
      - ``ctx_quarantine`` after ``ctx_commit`` is undone by the swap.
      - minor
      - QUARANTINE of the target in CHECKING or ARMED aborts the commit with a code.
-     - not yet built (commit FSM)
+     - ``small/ctx_abort_quar`` (ABORT_QUAR in CTX_STATUS.RESULT and ERR_CODE)
    * - 7
      - Partial word then repeated START is dropped silently.
      - minor
@@ -71,13 +76,17 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - A watchdog on every state trips in LOADING or ARMED.
      - minor
      - Watchdogs on hardware-paced states only, ARMED bounded by the orbit length.
-     - not yet built (commit FSM watchdogs)
+     - ``small/ctx_wdog`` (ARMED held beyond ORBIT_LEN + 16 by BCRs trips with WATCHDOG),
+       ``small/ctx_wdog_force`` (two copies of the commit state forced: trip and recovery with
+       its code), ``small/ctx_ops`` (a pause before the commit succeeds)
    * - 9
      - A new image with fewer latents frees link share, so other modules' grants change across
        the swap.
      - minor
      - The swap itself changes no bit; with equal packet lengths the frames are identical.
-     - not yet built (commit)
+     - ``small/ctx_swap_same``, ``large/ctx_swap_same`` (identical image under saturated
+       traffic, every frame bit-identical to the run without the commit),
+       ``small/ctx_swap_new``, ``large/ctx_swap_new`` (new image against the model)
    * - 10
      - Rounding add in a signed 20-bit accumulator wraps: a latent of 63 comes out 0.
      - minor
@@ -99,3 +108,60 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - note
      - Weights and shifts from a fixed, documented generator rule.
      - ``large/accuracy`` prints its rule, its figure and every miss
+
+Second review
+=============
+
+A second reading of the plan against the requirements; nothing was run by the reviewers. Each
+case was worked through and fixed in the design or the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - sev.
+     - fix
+     - test or run that covers it
+   * - S1
+     - Synthesis merges the three copies of a voted register (equal clock, reset and D), so
+       the voter becomes a wire and no triplication is left in the netlist.
+     - serious
+     - Keep attributes on every copy and voter, kept hierarchy on ``trl_tmr_reg``, the
+       reset voter and synchronizer, and a reset per copy (S2), so the copies' inputs differ.
+     - ``syn/check_tmr.py`` in ``make synth`` fails unless every triplicated register keeps
+       three flops per bit (checked on a synthesis of the reset tree and ``trl_fc`` with the
+       flow's script; the full-size run is not done); an upset test on the netlist is not
+       built
+   * - S2
+     - One upset in the single reset synchronizer resets all three copies of every register.
+     - serious
+     - Three synchronizers, and one 2-of-3 voter per copy; the single-copy datapath has a
+       fourth voter.
+     - ``small/reset_upset``, ``large/reset_upset`` (synchronizer flops and copy voters upset
+       under traffic: frames, configuration and module state unchanged)
+   * - S3
+     - The one-bit level starves a module that is in every partial round while others re-enter
+       it with A = 0 (one partial quantum in 4,096 crossings, about 12,000 bits behind).
+     - serious
+     - A deficit per module against its fair share of each partial round (Packer, steps 4 and
+       5); fairness is also measured as the spread of each module's deviation from its fair
+       share.
+     - ``large/fairness_share`` (the case's load and the fairness loads, both figures),
+       ``unit_pack``, ``model-test``
+   * - S4
+     - Staging keeps the last image and its CRC after RETURN, so STAGE 5 then COMMIT 5 without
+       a load commits module 3's cleared weights.
+     - serious
+     - STAGE and the end of RETURN zero staging; STAGE clears STAGE_CRC and CRC_WRITTEN, and
+       the check fails with CHECK_CRC until STAGE_CRC is written.
+     - ``small/ctx_stage_keep``, ``large/ctx_stage_keep``
+   * - S5
+     - An ABORT accepted while ARMED is applied after a SWAP at the next orbit boundary; an
+       ALIGN_DELAY accepted while quarantined lands after the release.
+     - serious
+     - An accepted ABORT or QUARANTINE of the target blocks SWAP from its acceptance;
+       ALIGN_DELAY[m] refused while a commit to m is in CHECKING or ARMED, and in the cycle
+       after a COMMIT m is delivered.
+     - ``small/ctx_abort_armed``, ``large/ctx_abort_armed``

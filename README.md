@@ -29,8 +29,9 @@ reference flow.
 | `rtl/` | RTL, one module per file; `trl_large.f`, `trl_small.f` (file lists), `trl_lint.vlt` (lint waivers with reasons) |
 | `dv/model/` | transaction-level C reference model over DPI-C, and its self-test |
 | `dv/tb/` | top-level testbench, tests, test list, runner |
-| `dv/sva/` | bound SVA checkers (top ports and unit hand-overs) |
-| `dv/unit/` | trl_pack unit bench against the model |
+| `dv/sva/` | bound SVA checkers (top ports, unit hand-overs, context store) |
+| `dv/tests/known_fail.txt` | failing tests kept in the suite, with reasons |
+| `dv/unit/` | trl_pack unit bench against the model, trl_i2c target bench with a Fast-mode Plus controller model |
 | `doc/` | `interface.rst` (specification of ports and registers), `design_review.rst`, `testplan.rst` |
 | `syn/` | stock OpenROAD flow config and SDC for ASAP7, `make synth` |
 | `sw/trl_regs.h` | register map for control software |
@@ -58,31 +59,53 @@ OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform.
   rows with two neuron segments per lane, per-neuron reduction, bias, ReLU, unsigned rounding
   and shift, saturation.
 - trl_fmt and trl_pack: zero suppression, ranks with the fixed tie-break, guarantee, remainder
-  water-fill with the triplicated level bits and rotating start, truncation of the smallest
-  latents, header-only packets for quarantined or poisoned frames, frame assembly, striping,
-  training word.
+  water-fill with a triplicated deficit per module against its fair share of each partial
+  round and a rotating start, truncation of the smallest latents, header-only packets for
+  quarantined or poisoned frames, frame assembly, striping, training word.
 - trl_fc: phase lock, five codes at Hamming distance 4, invalid and off-phase strobes counted,
-  BC with ORBIT_LEN and BCR_VALUE, RESYNC, TEST, LINK_RESET with TRAIN_LEN.
-- trl_ctx (datapath side): 13 (5) SECDED banks as register arrays, every bank decoded every
-  cycle, two views per module with the staging select gated by the triplicated commit target,
-  corrected and uncorrectable flags into the frame, post-reset clear, triplicated module state.
-- Register file: the whole configuration map, triplicated and self-correcting, writes applied
-  at the crossing boundary, refusals with sticky error code and address.
-- trl_health: frame-error, fast-command, training-drop and voter-mismatch counters, sticky
-  error status, `alarm_o`, all masked until the post-reset clear.
+  BC with ORBIT_LEN and BCR_VALUE, RESYNC, TEST, LINK_RESET with TRAIN_LEN; training and phase
+  watchdogs.
+- trl_ctx: 13 (5) SECDED banks as register arrays, every bank decoded every cycle (the scrub
+  read), corrected words written back, two views per module with the staging select gated by
+  the triplicated commit target; triplicated commit FSM (STAGE, COMMIT, CHECKING with CRC-32 and
+  range check in one pass, ARMED, SWAP at the orbit boundary, COPY, RETURN, ABORT), staging
+  zeroed at STAGE and at RETURN, CLEAR of staging and of quarantined modules, manual and
+  automatic quarantine, release at SWAP, watchdogs, CTX_CMD / CTX_STATUS / STAGE_CRC and the
+  context windows; post-reset clear.
+- trl_i2c: Fast-mode Plus target (synchronizer, 60 ns spike filter, SDA delayed behind SCL,
+  START / repeated START / STOP, 16-bit pointer with auto-increment, 32-bit little-endian words,
+  NACK on refusal, partial-word codes, watchdog) on the triplicated register file: the whole
+  configuration map, writes applied at the crossing boundary, refusals with sticky error code
+  and address.
+- trl_health: frame-error, fast-command, training-drop, voter-mismatch, corrected and
+  uncorrectable per bank and watchdog counters, WDOG_LAST, sticky error status, `alarm_o`, all
+  masked until the post-reset clear.
+- Reset: three synchronizers and a 2-of-3 voter per triplicated copy, so one upset resets no
+  control state; keep attributes hold the three copies through synthesis (checked by
+  `syn/check_tmr.py` in `make synth`).
 
 ## Measured results
 
+Figures from one `make test` run (top-level list `dv/tb/tests.txt`: 137 runs, 131 passed, the
+two `upset_wide` runs known failures, the four `fairness_share` runs measured in a separate
+build of the same bench before their dispatch line was added; `unit_pack` 9 of 9; `unit_i2c` 3
+of 3; `model-test` 276 of 276).
+
 | target (requirements' figure) | measured | measured by |
 |---|---|---|
-| latency: every packet six crossings after its input | 6 crossings for ALIGN_DELAY 0..15 and every load; `lane_sof_o` every 10 cycles (bound checker) | `make test` (`large/latency`, `large/align_delay`, checker `trl_top_checker`) |
+| latency: every packet six crossings after its input | 6 crossings for ALIGN_DELAY 0..15, every load, commit and scrub; `lane_sof_o` every 10 cycles (bound checker) | `make test` (`large/latency`, `large/align_delay`, ctx tests, checker `trl_top_checker`) |
 | fairness: packet within its guarantee never truncated (module 0 full, others 40 %) | 0 truncated | `make test` (`large/fairness`) |
-| fairness: spread of bits above the guarantee, 4,096 crossings, at most 100 | 6 (all saturated), 12 (all saturated, one quarantined), 12 (modules 0 and 1 full, rest 40 %), 12 (module 0 full, rest 40 %) | `make test` (`large/fairness`) |
+| fairness: spread of bits above the guarantee between modules truncated in every crossing, 4,096 crossings, at most 100 | 6 (all saturated), 12 (all saturated, one quarantined), 6 (modules 0 and 1 full, rest 40 %), 6 (module 0 full, rest 40 %) | `make test` (`large/fairness`) |
+| fairness, deviation from each module's fair share of the partial round, spread at most 100 | 12 (review case of a module in every partial round), 6 on the four loads above | `large/fairness_share` seeds 101, 102 (separate build, see above); `unit_pack` |
 | accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512) | `make test` (`large/accuracy`) |
-| every lane frame equals the model's | all frames of every run (76 top-level runs, 9 packer unit runs) | `make test` (scoreboard, `unit_pack`) |
-| no path between contexts: staging is read only by the module the commit target names, and only with its select set | every frame equal to the model while the target moves over the modules | `make test` (`small/staging`, `large/staging`) |
-| an upset in one copy of triplicated state changes no output bit | frames unchanged over about 750 upsets per run; VOTER_MISMATCH_CNT equal to the upsets injected | `make test` (`small/upset`, `large/upset`) |
+| every lane frame equals the model's | all frames of every run | `make test` (scoreboard, `unit_pack`) |
+| single-bit context upsets, one per 1,000 crossings, change no output bit | 0 frames differ (5 flips in 6,000 crossings large, 7 in 8,000 small), C flag on exactly the model's packets with REPORT_CORRECTED set | `make test` (`large/ctx_upset_single`, `small/ctx_upset_single`) |
+| a double-bit upset quarantines only its module within two crossings of detection | 0 or 1 crossing from the flip to the first quarantined frame, 24 flips over the 12 modules, no other module's state changed | `make test` (`large/ctx_upset_double`) |
+| a module's packets depend only on its own inputs and context | 0 violations, another module corrupted and quarantined | `make test` (`large/ctx_isolation`, `small/ctx_isolation`) |
+| commit of an identical image leaves the output bit-identical | 0 of 220 frames differ, SWAP on the crossing the model gives | `make test` (`ctx_swap_same`) |
+| an upset in one copy of triplicated state, or in the reset tree, changes no output bit | frames unchanged; 120 synchronizer and 60 voter upsets per run with configuration and module state unchanged | `make test` (`upset`, `reset_upset`) |
 | counters saturate | FC_PHASE_ERR_CNT, FRAME_ERR_CNT, FC_CODE_ERR_CNT, VOTER_MISMATCH_CNT held at 65,535 | `make test` (`saturate_cnt`) |
+| I2C Fast-mode Plus timing | ACK and data valid 65..110 ns after SCL falls (limit 450), 50 ns spikes rejected | `make unit_i2c` |
 
 The context rules of the accuracy test keep most latents below about 20 (doc/testplan.rst);
 the upper range is reached by `worstcase` and the saturation traffic.
@@ -106,38 +129,42 @@ Placement, routing, hold and the fast corner (`make pnr`) are not set up.
 
 ## Known issues
 
-Features not yet built (specified in doc/interface.rst, marked there):
-- Commit FSM (STAGE, COMMIT, CHECKING with CRC-32 and range check, ARMED, SWAP, COPY, RETURN,
-  ABORT), scrub write-back, CLEAR, manual and automatic quarantine, release at SWAP; CTX_CMD,
-  CTX_STATUS, STAGE_CRC and the context windows answer as reserved addresses. Tests set module
-  state and banks by the documented test access instead.
-- Corrected and uncorrectable event counters, watchdogs, WDOG registers, ERR_STATUS bits 4..7.
-- The I2C bus engine: `i2c_sda_oe_o` is held 0 and SCL/SDA are not read; tests drive the
-  register bus by the documented test access.
-- Formal proofs, coverage, mutation runs and the post-layout flow (`make pnr`) are not set up.
+Features not yet built:
+- Top-level tests still configure the block through the register-bus backdoor; no top-level
+  test drives the I2C pins yet (the target is tested by `unit_i2c` only), and review findings
+  2, 7 and 11 are covered there only.
+- Formal proofs, coverage (the context cover cross reaches 102 of 504 bins, many of them
+  unreachable, not yet sorted), mutation runs and the post-layout flow (`make pnr`) are not set
+  up.
+
+Failing tests (in the suite, listed in `dv/tests/known_fail.txt`):
+- `upset_wide`: VOTER_MISMATCH_CNT ends 1 to 2 below the number of single-copy flips over
+  about 1,100 flips of every listed register; frames are unchanged. Not yet settled whether the
+  flips are overwritten by a load in the same cycle (a test expectation) or a counting gap.
 
 Missed or unmeasured targets:
-- Synthesis and timing at 400 MHz of the full-size build: not run (see "Synthesis"); the small
-  build meets 400 MHz after synthesis only.
-- Single-bit upsets in context words changing no output bit, and the two-crossing auto-quarantine
-  on a double-bit upset: not measured (need scrub write-back and quarantine).
+- Synthesis and timing at 400 MHz of the full-size build: not run (see "Synthesis"). The small
+  build's figures below predate this session's changes (triplicated reset, keep attributes, the
+  commit FSM, scrub, deficit packer and I2C target) and were measured on a netlist in which
+  synthesis had merged the triplicated copies; they are out of date.
 
 Weaknesses found:
-- The upset test reaches only the triplicated registers named in the specification's test access
-  (module state, commit target); the register file, fast-command, packer and counter copies are
-  upset only in the units' own throwaway runs, not in `make test`.
-- In the fairness scenario "module 0 full, others at 40 %", the test's context rule overloads every
-  module in every crossing, so the guarantee clause is exercised there only trivially; the
-  bound checker (a packet within G never truncated) and `unit_pack` cover it on mixed loads.
-- The model does not predict VOTER_MISMATCH_CNT or ERR_STATUS.VOTER; the upset tests check them
-  against the number of upsets injected.
-- Until a writer other than the zero clear exists, synthesis folds the context banks away, so
-  area and timing of trl_ctx are not meaningful yet.
-- `timing.locked` includes the locking strobe combinationally (so beat 0 of crossing 0 is
-  written): a path from `fc_strobe_i` to every unit.
-- Pipeline valid flops of trl_in, trl_fmt and trl_health's event registers are single copies: an
-  upset spoils one frame or one count.
-- The reference model resolves counters and status at crossing resolution; tests read them a
-  crossing after an event or clear (the specification leaves the same crossing open).
-- RTL assertions are switched on only once reset has been applied (random initial state before
-  it trips them).
+- The packer's deficit state is 18 bits per module in the large build; its saturation bound is
+  measured (1.46 S in an adversarial search), not proved.
+- Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health event registers, the
+  packer's win and share registers, the I2C shift register and read snapshot): an upset spoils
+  one frame, one count, one deficit update or one I2C word; the single-copy datapath reset voter
+  can reset the datapath for a cycle.
+- A forced phase outside 0..9 restarts the crossing: hand-overs in flight break until reset.
+- `timing.locked` includes the locking strobe combinationally: a path from `fc_strobe_i` to
+  every unit.
+- The longest new control path (request decode, write check, accept, SWAP block, commit next
+  state) is not timed.
+- The model resolves counters and status at crossing resolution; tests read them a crossing
+  after an event or clear, and mask the bits the specification leaves open (each run prints how
+  many reads were compared on part of their bits).
+- RTL assertions are switched on only once reset has been applied.
+- The netlist upset-injection run of the second review's case S1 is not built.
+- `trl_regfile.sv` is at about 600 lines of logic, the split limit.
+- `duplicates --change` lists 71 pairs, nearly all of the same shape (triplicated register
+  instances, test tables); not reworked.
