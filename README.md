@@ -39,7 +39,7 @@ reference flow.
 ## Use
 
 ```
-make ci                 # what CI runs (.ci/run): lint, test and elab, about 10 minutes on 8 cores
+make ci                 # what CI runs (.ci/run): lint, test and elab, about 20 minutes on 8 cores
 make lint test elab     # the same, one after the other
 make synth              # outside CI: synthesis and slow-corner timing (SYN_BUILD=large|small)
 ```
@@ -86,17 +86,17 @@ OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 
 ## Measured results
 
-Figures from one `make test` run (top-level list `dv/tb/tests.txt`: 137 runs, 131 passed, the
-two `upset_wide` runs known failures, the four `fairness_share` runs measured in a separate
-build of the same bench before their dispatch line was added; `unit_pack` 9 of 9; `unit_i2c` 3
-of 3; `model-test` 276 of 276).
+Figures from one `make ci` run on a clean clone (`.ci/run`, about 20 minutes on 8 cores):
+lint and elab clean on both builds, `model-test` 276 of 276, `unit_pack` 9 of 9, `unit_i2c` 3 of
+3, top-level list `dv/tb/tests.txt` 137 runs: 135 passed, the two `upset_wide` runs known
+failures.
 
 | target (requirements' figure) | measured | measured by |
 |---|---|---|
 | latency: every packet six crossings after its input | 6 crossings for ALIGN_DELAY 0..15, every load, commit and scrub; `lane_sof_o` every 10 cycles (bound checker) | `make test` (`large/latency`, `large/align_delay`, ctx tests, checker `trl_top_checker`) |
 | fairness: packet within its guarantee never truncated (module 0 full, others 40 %) | 0 truncated | `make test` (`large/fairness`) |
 | fairness: spread of bits above the guarantee between modules truncated in every crossing, 4,096 crossings, at most 100 | 6 (all saturated), 12 (all saturated, one quarantined), 6 (modules 0 and 1 full, rest 40 %), 6 (module 0 full, rest 40 %) | `make test` (`large/fairness`) |
-| fairness, deviation from each module's fair share of the partial round, spread at most 100 | 12 (review case of a module in every partial round), 6 on the four loads above | `large/fairness_share` seeds 101, 102 (separate build, see above); `unit_pack` |
+| fairness, deviation from each module's fair share of the partial round, spread at most 100 | 12 (review case of a module in every partial round), 6 on the four loads above | `make test` (`large/fairness_share`); `unit_pack` |
 | accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512) | `make test` (`large/accuracy`) |
 | every lane frame equals the model's | all frames of every run | `make test` (scoreboard, `unit_pack`) |
 | single-bit context upsets, one per 1,000 crossings, change no output bit | 0 frames differ (5 flips in 6,000 crossings large, 7 in 8,000 small), C flag on exactly the model's packets with REPORT_CORRECTED set | `make test` (`large/ctx_upset_single`, `small/ctx_upset_single`) |
