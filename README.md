@@ -143,6 +143,9 @@ Failing tests (in the suite, listed in `dv/tests/known_fail.txt`):
   flips are overwritten by a load in the same cycle (a test expectation) or a counting gap.
 
 Missed or unmeasured targets:
+- CI (`make ci`) takes about 20 minutes on 8 cores against the ten-minute aim: the two
+  Verilator builds of the bench take most of it, and the context and fairness runs added
+  about 60 runs.
 - Synthesis and timing at 400 MHz of the full-size build: not run (see "Synthesis"). The small
   build's figures below predate this session's changes (triplicated reset, keep attributes, the
   commit FSM, scrub, deficit packer and I2C target) and were measured on a netlist in which
