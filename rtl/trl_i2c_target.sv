@@ -179,7 +179,10 @@ module trl_i2c_target
   assign addr_match = byte_ok && (shift_q[BYTE_BITS-1:1] == i2c_addr_i)
       && (shift_q[BYTE_BITS-1:1] != GENERAL_CALL);
 
-  assign own = (ctl_q.state != ST_IDLE) && (ctl_q.state != ST_IGNORE);
+  // A transfer is this target's once its address byte has matched: an address byte in progress
+  // (after START or repeated START) may be another target's, so the watchdog does not count it.
+  assign own = (ctl_q.state != ST_IDLE) && (ctl_q.state != ST_IGNORE)
+      && !((ctl_q.state == ST_RX) && (ctl_q.kind == BK_ADDR));
   assign trip = own && (wdog_q == WDOG_LIMIT);
   assign rsp_now = ctl_q.wait_rsp && !ctl_q.req && bus.rsp_valid;
   assign rsp_lost = ctl_q.wait_rsp && !ctl_q.req && !bus.rsp_valid && (wdog_q >= RSP_LIMIT);

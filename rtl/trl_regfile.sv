@@ -1,8 +1,9 @@
 // Triplicated register file behind the register bus: address decode and refusals, the pending
-// write committed at the crossing boundary, the configuration outputs, a pipelined read path, and
-// the context registers and windows forwarded to trl_ctx.
+// write committed at the crossing boundary, the configuration outputs, the context registers and
+// windows forwarded to trl_ctx; the read pipeline's datapath is trl_regfile_read.
 module trl_regfile
   import trl_pkg::*;
+  import trl_regfile_pkg::*;
 (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -20,56 +21,13 @@ module trl_regfile
     input logic                                   i2c_mismatch_i
 );
   localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
-  localparam int unsigned CELL_IDX_BITS = $clog2(NUM_CELLS);
-  localparam int unsigned ADDR_MOD_BITS = 4;  // module field of the indexed addresses
-  localparam int unsigned CODES_PER_TP = 3;
-  localparam int unsigned TP_BITS = CODES_PER_TP * CODE_BITS;
-  localparam int unsigned CAL_BITS = GAIN_BITS + PED_BITS;  // stored as {gain, pedestal}
   localparam logic [CAL_BITS-1:0] CAL_RESET = {GAIN_BITS'(512), PED_BITS'(0)};
-  localparam int unsigned CAL_GAIN_LSB = 16;  // GAIN field of the CAL register
-  localparam int unsigned ERR_FIELD_BITS = 8;
-  localparam int unsigned ERR_CODE_BITS = REG_ADDR_BITS + ERR_FIELD_BITS;  // {address, code}
-  localparam int unsigned RSP_STAGES = 3;  // request to response, non-context registers, cycles
   localparam int unsigned CTX_AGE_BITS = $clog2(CTX_RSP_MAX + 1);
   localparam int unsigned CTX_WIN_BANKS_MAX = 12;  // address room of CTX_WIN: 0x4000..0x6FFF
   localparam logic [REG_ADDR_BITS-1:0] CTX_WIN_STRIDE = 16'h0400;
   localparam logic [REG_ADDR_BITS-1:0] CTX_WIN_LIMIT = REG_CTX_WIN
       + REG_ADDR_BITS'(CTX_WIN_BANKS_MAX) * CTX_WIN_STRIDE;
   localparam int unsigned STAGE_WIN_LSB = 10;  // STAGE_WIN: 0x7C00..0x7FFF
-  localparam int unsigned TP_IDX_BITS = $clog2(TEST_PATTERN_REGS);
-  localparam int unsigned CAL_GAP_BITS = CAL_GAIN_LSB - PED_BITS;  // zero bits between the fields
-  localparam int unsigned ERR_GAP_BITS = DATA_BITS - REG_ADDR_BITS - ERR_FIELD_BITS;
-  localparam int unsigned MOD_STATE_STAGING_LSB = 16;
-  localparam logic [DATA_BITS-1:0] BUILD_VALUE = {
-    16'(LINK_BITS), 4'(0), 4'(NUM_LANES), 8'(NUM_MODULES)
-  };
-
-  typedef enum logic [4:0] {
-    RK_RESERVED,
-    RK_ID,
-    RK_BUILD,
-    RK_CTRL,
-    RK_ORBIT_LEN,
-    RK_BCR_VALUE,
-    RK_TRAIN_LEN,
-    RK_ERR_STATUS,
-    RK_ERR_CODE,
-    RK_FC_STATUS,
-    RK_MOD_STATE,
-    RK_TEST_PATTERN,
-    RK_ALIGN_DELAY,
-    RK_SHIFT_IN,
-    RK_CAL,
-    RK_HEALTH,        // counters of trl_health
-    RK_WDOG_LAST,     // read-only register of trl_health
-    RK_CTX            // forwarded to trl_ctx
-  } reg_kind_e;
-
-  typedef struct packed {
-    reg_kind_e                kind;
-    logic [ADDR_MOD_BITS-1:0] mod_idx;  // ALIGN_DELAY, SHIFT_IN, CAL
-    logic [CELL_IDX_BITS-1:0] index;    // TEST_PATTERN register, CAL cell
-  } reg_sel_t;
 
   // Pending write: decoded target, address (for trl_ctx) and raw write data.
   typedef struct packed {
@@ -550,26 +508,11 @@ module trl_regfile
   );
 
   // ---------------------------------------------------------------- read pipeline
-  // Cycle 0 decides and samples the health data, cycle 1 selects per module (CAL) and among the
-  // small registers, cycle 2 selects the module; the response is valid in cycle 3. Context reads
-  // leave the pipeline and re-enter it at its last stage.
-  typedef struct packed {
-    logic                      write;
-    reg_sel_t                  sel;
-    logic [ERR_FIELD_BITS-1:0] err;
-    logic [DATA_BITS-1:0]      data;   // health read data in stage A, selected data in stage B
-  } rd_stage_t;
-
-  logic      [ RSP_STAGES-1:0]               stage_valid_q;
-  logic      [ RSP_STAGES-1:0]               stage_valid_d;
-  logic                                      stage_valid_mm;
-  rd_stage_t                                 stage_a_q;
-  rd_stage_t                                 stage_b_q;
-  rd_stage_t                                 stage_b_d;
-  logic      [NUM_MODULES-1:0][CAL_BITS-1:0] cal_row_q;
-  logic      [NUM_MODULES-1:0][CAL_BITS-1:0] cal_row_d;
-  logic      [   CAL_BITS-1:0]               cal_word;
-  logic      [  DATA_BITS-1:0]               rdata_d;
+  // Request to response in RSP_STAGES cycles; context reads leave the pipeline and re-enter it at
+  // its last stage. The stage valid bits are triplicated here, the datapath is trl_regfile_read.
+  logic [RSP_STAGES-1:0] stage_valid_q;
+  logic [RSP_STAGES-1:0] stage_valid_d;
+  logic                  stage_valid_mm;
 
   assign stage_valid_d = {
     stage_valid_q[RSP_STAGES-2] || ctx_done,
@@ -588,106 +531,36 @@ module trl_regfile
       .mismatch_o(stage_valid_mm)
   );
 
-  // Stage A.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stage_a_q <= '0;
-    end else if (bus.req_valid) begin
-      stage_a_q.write <= bus.req_write;
-      stage_a_q.sel   <= req_sel;
-      stage_a_q.err   <= req_err;
-      stage_a_q.data  <= health.rd_data;
-    end
-  end
-
-  // Stage B: 48-to-1 CAL select per module, and the small registers.
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MODULES; m++) begin
-      cal_row_d[m] = '0;
-      for (int unsigned c = 0; c < NUM_CELLS; c++) begin
-        if (stage_a_q.sel.index == CELL_IDX_BITS'(c)) begin
-          cal_row_d[m] = cal_q[m][c];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    stage_b_d      = stage_a_q;
-    stage_b_d.data = '0;
-    unique case (stage_a_q.sel.kind)
-      RK_ID:                    stage_b_d.data = ID_VALUE;
-      RK_BUILD:                 stage_b_d.data = BUILD_VALUE;
-      RK_CTRL:                  stage_b_d.data = DATA_BITS'(ctrl_q);
-      RK_ORBIT_LEN:             stage_b_d.data = DATA_BITS'(orbit_len_q);
-      RK_BCR_VALUE:             stage_b_d.data = DATA_BITS'(bcr_value_q);
-      RK_TRAIN_LEN:             stage_b_d.data = DATA_BITS'(train_len_q);
-      RK_ERR_CODE: begin
-        stage_b_d.data = {
-          err_code_q[ERR_CODE_BITS-1-:REG_ADDR_BITS],
-          ERR_GAP_BITS'(0),
-          err_code_q[ERR_FIELD_BITS-1:0]
-        };
-      end
-      RK_FC_STATUS:             stage_b_d.data = DATA_BITS'(timing.locked);
-      RK_MOD_STATE: begin
-        stage_b_d.data = (DATA_BITS'(ctx.sel_staging) << MOD_STATE_STAGING_LSB) | DATA_BITS'(ctx.quarantined);
-      end
-      RK_TEST_PATTERN: begin
-        stage_b_d.data = DATA_BITS'(test_pattern_q[stage_a_q.sel.index[TP_IDX_BITS-1:0]]);
-      end
-      RK_ALIGN_DELAY: begin
-        stage_b_d.data = DATA_BITS'(align_delay_q[stage_a_q.sel.mod_idx[MODULE_IDX_BITS-1:0]]);
-      end
-      RK_SHIFT_IN: begin
-        stage_b_d.data = DATA_BITS'(shift_in_q[stage_a_q.sel.mod_idx[MODULE_IDX_BITS-1:0]]);
-      end
-      RK_ERR_STATUS, RK_HEALTH: stage_b_d.data = stage_a_q.data;
-      RK_WDOG_LAST:             stage_b_d.data = stage_a_q.data;
-      default:                  stage_b_d.data = '0;  // reserved, CAL, context
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stage_b_q <= '0;
-      cal_row_q <= '0;
-    end else if (stage_valid_q[0]) begin
-      stage_b_q <= stage_b_d;
-      cal_row_q <= cal_row_d;
-    end
-  end
-
-  // Stage C: module select and response.
-  assign cal_word = cal_row_q[stage_b_q.sel.mod_idx[MODULE_IDX_BITS-1:0]];
-
-  always_comb begin
-    rdata_d = stage_b_q.data;
-    if (stage_b_q.sel.kind == RK_CAL) begin
-      rdata_d = DATA_BITS'({
-        cal_word[CAL_BITS-1-:GAIN_BITS], CAL_GAP_BITS'(0), cal_word[PED_BITS-1:0]
-      });
-    end
-    if (stage_b_q.write || (stage_b_q.err != ERR_NONE)) begin
-      rdata_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      bus.rsp_ok    <= 1'b0;
-      bus.rsp_err   <= '0;
-      bus.rsp_rdata <= '0;
-    end else if (ctx_done) begin
-      bus.rsp_ok    <= !ctx_rd_refused;
-      bus.rsp_err   <= ctx_rd_refused ? ctx_rd_err : ERR_NONE;
-      bus.rsp_rdata <= ctx_rd_refused ? '0 : ctx.rsp_rdata;
-    end else if (stage_valid_q[1]) begin
-      bus.rsp_ok    <= stage_b_q.err == ERR_NONE;
-      bus.rsp_err   <= stage_b_q.err;
-      bus.rsp_rdata <= rdata_d;
-    end
-  end
+  trl_regfile_read u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (bus.req_valid),
+      .req_write_i     (bus.req_write),
+      .req_sel_i       (req_sel),
+      .req_err_i       (req_err),
+      .health_rd_data_i(health.rd_data),
+      .stage_a_valid_i (stage_valid_q[0]),
+      .stage_b_valid_i (stage_valid_q[1]),
+      .ctx_done_i      (ctx_done),
+      .ctx_refused_i   (ctx_rd_refused),
+      .ctx_err_i       (ctx_rd_err),
+      .ctx_rdata_i     (ctx.rsp_rdata),
+      .ctrl_i          (ctrl_q),
+      .orbit_len_i     (orbit_len_q),
+      .bcr_value_i     (bcr_value_q),
+      .train_len_i     (train_len_q),
+      .err_code_i      (err_code_q),
+      .locked_i        (timing.locked),
+      .quarantined_i   (ctx.quarantined),
+      .sel_staging_i   (ctx.sel_staging),
+      .test_pattern_i  (test_pattern_q),
+      .align_delay_i   (align_delay_q),
+      .shift_in_i      (shift_in_q),
+      .cal_i           (cal_q),
+      .rsp_ok_o        (bus.rsp_ok),
+      .rsp_err_o       (bus.rsp_err),
+      .rsp_rdata_o     (bus.rsp_rdata)
+  );
 
   assign bus.rsp_valid = stage_valid_q[RSP_STAGES-1];
 

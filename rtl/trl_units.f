@@ -2,7 +2,9 @@
 rtl/trl_secded_enc.sv
 rtl/trl_secded_dec.sv
 rtl/trl_regarray.sv
+rtl/trl_regfile_pkg.sv
 rtl/trl_regfile_field.sv
+rtl/trl_regfile_read.sv
 rtl/trl_fc.sv
 rtl/trl_in_module.sv
 rtl/trl_in.sv

@@ -53,7 +53,10 @@
 #define TRL_TRAIN_LEN_RESET     16u
 
 #define TRL_ERR_CODE_CODE(r)    ((r) & 0xFFu)           /* enum trl_err_code */
-#define TRL_ERR_CODE_ADDR(r)    (((r) >> 16) & 0xFFFFu) /* address of the first error */
+#define TRL_ERR_CODE_ADDR(r)    (((r) >> 16) & 0xFFFFu) /* address of the first error: the request's,
+                                                         * TRL_CTX_CMD for commit codes,
+                                                         * TRL_WDOG_LAST for TRL_ERR_WATCHDOG, the
+                                                         * word's for I2C codes */
 
 #define TRL_FC_STATUS_LOCKED    (1u << 0)
 
@@ -83,7 +86,7 @@
 #define TRL_ERRS_UNCORR         (1u << 4) /* uncorrectable context word */
 #define TRL_ERRS_COMMIT         (1u << 5) /* commit check failure or abort */
 #define TRL_ERRS_WDOG           (1u << 6) /* watchdog trip */
-#define TRL_ERRS_I2C            (1u << 7) /* I2C (not yet built) */
+#define TRL_ERRS_I2C            (1u << 7) /* I2C partial word or time-out */
 
 /* ------------------------------------------------------------------ context store operations */
 /* CTX_CMD = {[11:8] arg, [3:0] op} */
@@ -140,7 +143,8 @@ enum trl_wdog_id {
   TRL_WDOG_COMMIT = 1,
   TRL_WDOG_CLEAR = 2,
   TRL_WDOG_TRAINING = 3,
-  TRL_WDOG_PHASE = 4
+  TRL_WDOG_PHASE = 4,
+  TRL_WDOG_I2C = 5 /* I2C target: 2^20 cycles without an SCL edge in a transfer */
 };
 
 /* ------------------------------------------------------------------ error codes (ERR_CODE[7:0]) */
@@ -150,8 +154,8 @@ enum trl_err_code {
   TRL_ERR_READ_ONLY = 0x02,      /* write to a read-only register */
   TRL_ERR_ALIGN_ACTIVE = 0x03,   /* ALIGN_DELAY of a module not quarantined or being committed */
   TRL_ERR_WRITE_BUSY = 0x04,     /* a second write in one crossing */
-  TRL_ERR_PARTIAL_STOP = 0x05,   /* not yet built */
-  TRL_ERR_PARTIAL_RSTART = 0x06, /* not yet built */
+  TRL_ERR_PARTIAL_STOP = 0x05,   /* partial word at STOP (ERR_STATUS.I2C) */
+  TRL_ERR_PARTIAL_RSTART = 0x06, /* partial word at repeated START (ERR_STATUS.I2C) */
   TRL_ERR_BANK_ACTIVE = 0x07,    /* write to an own context bank */
   TRL_ERR_STAGE_CLOSED = 0x08,   /* staging or STAGE_CRC write outside LOADING or in a clear */
   TRL_ERR_CMD_REFUSED = 0x09,    /* CTX_CMD not allowed in the present state */
@@ -164,7 +168,7 @@ enum trl_err_code {
   TRL_ERR_ABORT_UNCORR = 0x15,   /* armed commit aborted: uncorrectable staging word */
   TRL_ERR_POISON_SWAPPED = 0x16, /* uncorrectable staging word after SWAP: target quarantined */
   TRL_ERR_WATCHDOG = 0x20,       /* an FSM watchdog tripped (WDOG_LAST has its id) */
-  TRL_ERR_I2C_TIMEOUT = 0x21     /* not yet built */
+  TRL_ERR_I2C_TIMEOUT = 0x21     /* I2C transfer held beyond its bound (ERR_STATUS.I2C, WDOG) */
 };
 
 /* Fast-command codes (fc_code_i). */
