@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Reads a synthesized hierarchical netlist (Yosys write_verilog) and fails unless every
-# trl_tmr_reg keeps three flops per bit, and the reset tree keeps three synchronizers and four voters.
+# trl_tmr_reg keeps three flops per bit, and the reset tree keeps three synchronizers and four voters
+# (--unit: a unit synthesized as its own top, without the reset tree of trl_top).
 import re
 import sys
 
@@ -21,7 +22,7 @@ RE_CONN = re.compile(r'^\.' + IDENT + r'\s*\(.*\)\s*,?$')
 RE_END_CELL = re.compile(r'^\);$')
 RE_ASSIGN = re.compile(r'^assign\s+.*;$')
 RE_ATTR = re.compile(r'^\(\*.*\*\)$')
-RE_MODPORTS = re.compile(r'^(' + IDENT + r'\s*,?\s*)+\)?;?$')
+RE_MODPORTS = re.compile(r'^,?\s*(' + IDENT + r'\s*,?\s*)+\)?;?$')
 
 
 def base_name(mod):
@@ -84,10 +85,13 @@ def parse(path):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print('usage: check_tmr.py NETLIST')
+    args = sys.argv[1:]
+    unit = '--unit' in args
+    args = [a for a in args if a != '--unit']
+    if len(args) != 1:
+        print('usage: check_tmr.py [--unit] NETLIST')
         return 2
-    path = sys.argv[1]
+    path = args[0]
     try:
         mods = parse(path)
     except (OSError, SyntaxError) as err:
@@ -132,9 +136,9 @@ def main():
     for name in kinds['trl_rst_vote']:
         if flops[name] != 0 or not [c for c in mods[name]['cells'] if c not in mods]:
             errors.append(f'{name}: no voting gate (a wire?)')
-    if n_sync != TMR_COPIES:
+    if not unit and n_sync != TMR_COPIES:
         errors.append(f'{n_sync} trl_rst_sync instances, expected {TMR_COPIES}')
-    if n_vote != RST_VOTERS:
+    if not unit and n_vote != RST_VOTERS:
         errors.append(f'{n_vote} trl_rst_vote instances, expected {RST_VOTERS}')
 
     for e in errors:

@@ -1,14 +1,17 @@
-# Stock OpenROAD flow on ASAP7 for trl_top; SYN_BUILD = large (full size) or small.
+# Stock OpenROAD flow on ASAP7; SYN_BUILD = large (full size) or small, SYN_UNIT = trl_top or one of
+# its units as the top (interface ports flattened by read_slang).
 SYN_BUILD ?= large
+SYN_UNIT ?= trl_top
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME = trl_top
-export DESIGN_NICKNAME = trl_top
+export DESIGN_NAME = $(SYN_UNIT)
+export DESIGN_NICKNAME = $(SYN_UNIT)
 export PLATFORM = asap7
 export FLOW_VARIANT = $(SYN_BUILD)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export VERILOG_FILES = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e '/^+/d' $(REPO)/rtl/trl_common.f $(REPO)/rtl/trl_units.f | sed 's:^:$(REPO)/:')
 export VERILOG_DEFINES = -D TRL_ASAP7_MACROS $(if $(filter small,$(SYN_BUILD)),-D TRL_BUILD_SMALL)
 export SDC_FILE = $(REPO)/syn/constraints.sdc
