@@ -109,3 +109,5 @@ bind trl_ctx trl_ctx_checker u_ctx_chk (
     .quar_c1_i     (u_quarantine.copy_q[1]),
     .quar_c2_i     (u_quarantine.copy_q[2])
 );
+
+// trl_i2c_target: bound in trl_i2c_bind.sv, which the unit bench reads as well.

@@ -3,7 +3,7 @@
 TB_DIR       := dv/tb
 TB_BUILD     ?= $(if $(BUILD),$(BUILD),build)
 TB_JOBS      ?= $(shell nproc)
-TB_SV        := $(TB_DIR)/tb_top.sv
+TB_SV        := $(TB_DIR)/tb_i2c_ctrl.sv $(TB_DIR)/tb_top.sv
 TB_INCS      := $(wildcard $(TB_DIR)/*.svh)
 TB_SVA       := $(filter-out dv/sva/trl_binds.sv,$(wildcard dv/sva/*.sv)) dv/sva/trl_binds.sv
 TB_MODEL_SRC := $(foreach f,$(wildcard dv/model/*.c),$(if $(findstring test,$(notdir $(f))),,$(f)))

@@ -16,6 +16,8 @@ endtask
 // Reset from whatever state, wait for the bank clear, then stay unlocked.
 // garbage: random bank contents and state copies written while the reset is held (ctx_reset).
 task automatic bring_up(input bit garbage = 0);
+  while (i2c_busy || i2c_q.size() != 0) tick();  // no reset inside a transfer on the pins
+  u_i2c_ctrl.checks_on = 0;
   rst_n = 1'b0;
   read_cmp(1);  // reads still waiting for their compare, before the model forgets them
   trl_model_reset(NUM_MODULES);
@@ -28,6 +30,10 @@ task automatic bring_up(input bit garbage = 0);
     reg_cur.dropped = 1;
     reg_cur = null;
   end
+  i2c_expect_q.delete();
+  mon_cur = null;
+  i2c_rise_cycle = -1;
+  i2c_wdog_seen = 0;
   next_write_xing = 0;
   fc_sched.delete();
   fc_off_sched.delete();
@@ -51,6 +57,7 @@ task automatic bring_up(input bit garbage = 0);
   $asserton;  // off from time 0 until the first reset has reached every flop
   rst_n = 1'b1;
   tick();
+  u_i2c_ctrl.checks_on = 1;
   for (int k = 0; dut.u_ctx.clear_done !== 1'b1; k++) begin
     if (k > 200) begin
       $display("RESULT FAIL test=%s seed=%0d: clear_done not seen 200 cycles after reset",
@@ -237,6 +244,7 @@ function automatic reg_op reg_at(input int at_xing, input int at_phase, input bi
   op.at_xing = at_xing;
   op.at_phase = at_phase;
   op.expect_code = expect_code;
+  op.backdoor = reg_path == PATH_BACKDOOR || at_xing >= 0;  // a timed access needs the backdoor
   reg_q.push_back(op);
   return op;
 endfunction
@@ -258,6 +266,44 @@ task automatic reg_read(input int addr, output int unsigned data, input int expe
   data = op.rsp_rdata;
 endtask
 
+// Auto-increment blocks: consecutive words in one I2C transfer (one access each on the backdoor).
+task automatic reg_write_block(input int addr, input int unsigned data[$],
+                               input int expect_code = -1);
+  reg_op op;
+  foreach (data[k]) begin
+    op = reg_at(-1, 0, 1, addr + 4 * k, data[k], expect_code);
+    op.chain = k != 0;
+  end
+  reg_wait_done(op);
+endtask
+
+task automatic reg_read_block(input int addr, input int n, output int unsigned data[$],
+                              input int expect_code = -1);
+  reg_op ops[$];
+  data = {};
+  for (int k = 0; k < n; k++) begin
+    ops.push_back(reg_at(-1, 0, 0, addr + 4 * k, 0, expect_code));
+    ops[k].chain = k != 0;
+  end
+  foreach (ops[k]) begin
+    reg_wait_done(ops[k]);
+    data.push_back(ops[k].rsp_rdata);
+  end
+endtask
+
+// A test's own transfer on the pins (partial words, held SCL): waits until every queued access
+// is done, then keeps the worker and the backdoor off the bus until i2c_raw_end.
+task automatic i2c_raw_begin();
+  while (reg_q.size() != 0 || !bus_free()) tick();
+  i2c_busy = 1;
+  bd_force = 0;
+endtask
+
+task automatic i2c_raw_end();
+  i2c_check_expect("test's own transfer");
+  i2c_busy = 0;
+endtask
+
 // A read whose data the model cannot know (voter counts after upsets): ok and code still checked.
 task automatic reg_read_unchecked(input int addr, output int unsigned data,
                                   output int unsigned model_data);
@@ -272,6 +318,12 @@ endtask
 task automatic set_align(input int m, input int delay);
   reg_write(REG_ALIGN_DELAY + 4 * m, delay, 0);
   align_delay[m] = delay;
+endtask
+
+// ALIGN_DELAY of modules 0.. in one block (one transfer on the pins).
+task automatic set_align_all(input int unsigned delays[$]);
+  reg_write_block(REG_ALIGN_DELAY, delays, 0);
+  foreach (delays[m]) align_delay[m] = int'(delays[m]);
 endtask
 
 task automatic set_traffic(input traffic_e mode, input real occ, input real miss);
@@ -290,10 +342,15 @@ task automatic set_fc_rates(input real p_none, input real p_cmd, input real p_in
   fc_p_offphase = p_offphase;
 endtask
 
-// Read every defined register and compare with the model (done in quiet crossings).
+// Read every defined register and compare with the model (done in quiet crossings). Through the
+// backdoor on every path: about 50 reads would take 100,000 crossings on the pins.
 task automatic reg_sweep();
   int unsigned v;
   int unsigned status;
+  int unsigned model_v;
+  reg_path_e path;
+  path = reg_path;
+  reg_path = PATH_BACKDOOR;
   reg_read(REG_ID, v, 0);
   if (v != ID_VALUE) fail($sformatf("ID reads %08h", v));
   reg_read(REG_BUILD, v, 0);
@@ -325,7 +382,11 @@ task automatic reg_sweep();
     reg_read(REG_UNCORR_CNT + 4 * b, v, 0);
   end
   reg_read(REG_WDOG_TRIP_CNT, v, 0);
-  reg_read(REG_WDOG_LAST, v, 0);
+  if (i2c_wdog_seen) begin  // the model has no I2C watchdog
+    reg_read_unchecked(REG_WDOG_LAST, v, model_v);
+    if (v != 5 || model_v != 0)
+      fail($sformatf("WDOG_LAST %0d after the I2C watchdog (model without it %0d)", v, model_v));
+  end else reg_read(REG_WDOG_LAST, v, 0);
   reg_read(REG_FC_CODE_ERR_CNT, v, 0);
   reg_read(REG_FC_PHASE_ERR_CNT, v, 0);
   reg_read(REG_TRAIN_DROP_CNT, v, 0);
@@ -334,6 +395,7 @@ task automatic reg_sweep();
   tick();
   if (alarm !== (status[ERR_STATUS_BITS-1:0] != 0))
     fail($sformatf("alarm_o %b with ERR_STATUS %02h", alarm, status));
+  reg_path = path;
 endtask
 
 // Quiet crossings (no missing beats, IDLE only), register sweep, drain, result.
@@ -346,6 +408,12 @@ task automatic finish_test(input bit sweep = 1);
     if (sweep) reg_sweep();
     run_xings(LATENCY_XINGS + 1);
   end
+  while (!bus_free()) tick();
+  errors += u_i2c_ctrl.errors;  // the controller's protocol and timing checks
+  if (n_i2c_words != 0 || u_i2c_ctrl.n_bytes != 0)
+    $display("FIGURE i2c: %0d bytes on the pins, pin-to-bus latency %0d..%0d cycles over %0d written words with a hold point, SCL held %0d cycles for %0d placed writes; %s",
+             u_i2c_ctrl.n_bytes, i2c_req_lat_min, i2c_req_lat_max, n_i2c_words,
+             u_i2c_ctrl.n_hold_cycles, n_i2c_held, u_i2c_ctrl.timing_report());
   $display("FIGURE frames checked %0d, frame mismatches %0d", frames_checked, frame_mismatches);
   $display("FIGURE register reads compared on part of their bits %0d, writes held for the model's settle rule %0d cycles",
            n_read_masked, n_settle_waits);

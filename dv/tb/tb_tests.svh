@@ -1,5 +1,5 @@
-// Top-level tests. Each uses the register-bus, context and module-state backdoors (Test access),
-// compares every lane frame with the model, prints its figures and ends with a RESULT line.
+// Top-level tests. Registers through the I2C pins or the register-bus backdoor (on_i2c), context
+// and module-state backdoors (Test access); every lane frame against the model; a RESULT line.
 
 // Register addresses (16 bits) and codes (8 bits) of the package are passed as int.
 /* verilator lint_off WIDTHEXPAND */
@@ -144,7 +144,10 @@ task automatic test_align_delay();
   int rounds;
   int a;
   int unsigned v;
-  for (int m = 0; m < NUM_MODULES; m++) set_align(m, (m % 3 == 0) ? 0 : (m % 3 == 1) ? 7 : 15);
+  int unsigned delays[$];
+  for (int m = 0; m < NUM_MODULES; m++) delays.push_back((m % 3 == 0) ? 0 : (m % 3 == 1) ? 7 : 15);
+  if (reg_path == PATH_I2C) set_align_all(delays);
+  else for (int m = 0; m < NUM_MODULES; m++) set_align(m, delays[m]);
   set_state('0, '0);
   run_xings(300);
   reg_write(REG_ALIGN_DELAY, 3, ERR_ALIGN_ACTIVE);
@@ -156,7 +159,10 @@ task automatic test_align_delay();
     set_traffic(TR_ZERO, 0.0, 0.0);
     set_state('1, '0);
     run_xings(2);
-    for (int m = 0; m < NUM_MODULES; m++) set_align(m, (m + r * NUM_MODULES) % 16);
+    delays = {};
+    for (int m = 0; m < NUM_MODULES; m++) delays.push_back((m + r * NUM_MODULES) % 16);
+    if (reg_path == PATH_I2C) set_align_all(delays);
+    else for (int m = 0; m < NUM_MODULES; m++) set_align(m, delays[m]);
     set_state('0, '0);
     run_xings(20);
     meas = MEAS_LAT;
@@ -495,8 +501,11 @@ endtask
 // ---------------------------------------------------------------- missing beats
 task automatic check_miss_counts();
   int unsigned v;
+  int unsigned counts[$];
+  if (reg_path == PATH_I2C) reg_read_block(REG_FRAME_ERR_CNT, NUM_MODULES, counts, 0);
   for (int m = 0; m < NUM_MODULES; m++) begin
-    reg_read(REG_FRAME_ERR_CNT + 4 * m, v, 0);
+    if (reg_path == PATH_I2C) v = counts[m];
+    else reg_read(REG_FRAME_ERR_CNT + 4 * m, v, 0);
     $display("FIGURE missing: module %0d FRAME_ERR_CNT %0d, arrivals with a missing beat %0d", m,
              v, miss_count[m]);
     if (v != miss_count[m])
@@ -506,6 +515,8 @@ endtask
 
 task automatic test_missing();
   int unsigned v;
+  int unsigned zeros[$];
+  for (int m = 0; m < NUM_MODULES; m++) zeros.push_back(0);
   set_state('0, '0);
   set_traffic(TR_MIX, 0.4, 0.3);
   run_xings(300);
@@ -514,9 +525,14 @@ task automatic test_missing();
   check_miss_counts();
   reg_read(REG_ERR_STATUS, v, 0);
   if (!v[ERRS_FRAME]) fail("ERR_STATUS.FRAME not set");
-  for (int m = 0; m < NUM_MODULES; m++) begin
-    reg_write(REG_FRAME_ERR_CNT + 4 * m, 0, 0);
-    miss_count[m] = 0;
+  if (reg_path == PATH_I2C) begin
+    reg_write_block(REG_FRAME_ERR_CNT, zeros, 0);
+    for (int m = 0; m < NUM_MODULES; m++) miss_count[m] = 0;
+  end else begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      reg_write(REG_FRAME_ERR_CNT + 4 * m, 0, 0);
+      miss_count[m] = 0;
+    end
   end
   set_traffic(TR_SHOWER, 0.4, 0.5);
   run_xings(150);
@@ -788,7 +804,13 @@ task automatic test_staging();
   int n_target_own;
   int n_other_sel;
   int n_other_own;
-  for (int i = 0; i < NUM_MODULES; i++) set_align(i, lcg_range(rng, 0, 15));
+  int unsigned delays[$];
+  if (reg_path == PATH_I2C) begin
+    for (int i = 0; i < NUM_MODULES; i++) delays.push_back(lcg_range(rng, 0, 15));
+    set_align_all(delays);
+  end else begin
+    for (int i = 0; i < NUM_MODULES; i++) set_align(i, lcg_range(rng, 0, 15));
+  end
   set_traffic(TR_MIX, 0.4, 0.0);
   set_fc_rates(0.02, 0.05, 0.0, 0.0);
   fc_p_link_reset = 0.05;
@@ -920,10 +942,10 @@ endtask
 
 // ---------------------------------------------------------------- single-event upsets, every listed register
 // One bit of one copy of a triplicated register of the Test access list, in about three of four
-// crossings, on a random phase (flip landing in phase 0..9), never on the cycle of a state write.
-// Frames must not change (the model is not told); each upset is one mismatch cycle, so
-// VOTER_MISMATCH_CNT >= upsets (equal unless the count logic adds cycles) and ERR_STATUS.VOTER
-// is set.
+// crossings, on a random phase (flip landing in phase 0..9), never on the cycle of a state write
+// and at least a crossing after the previous flip (one mismatch cycle each as trl_health counts
+// them). Frames must not change (the model is not told); VOTER_MISMATCH_CNT equals the upsets
+// and ERR_STATUS.VOTER is set.
 task automatic test_upset_wide();
   logic [NUM_MODULES-1:0] q;
   logic [NUM_MODULES-1:0] s;
@@ -940,6 +962,11 @@ task automatic test_upset_wide();
   int width;
   int p;
   int m;
+  int copy;
+  int bit_idx;
+  int index;
+  longint last_flip_cycle;
+  last_flip_cycle = -1;
   set_commit_target(lcg_range(rng, 0, NUM_MODULES - 1));  // every module quarantined since reset
   for (int i = 0; i < NUM_MODULES; i++) set_align(i, lcg_range(rng, 0, 15));
   for (int i = 0; i < 8; i++) random_config_write(-1);
@@ -966,17 +993,23 @@ task automatic test_upset_wide();
     if (lcg_range(rng, 0, 3) != 0) begin
       // the flip lands in the cycle of phase p - 1; phase STATE_PHASE is that of the state write
       do p = lcg_range(rng, 1, 10); while (p == STATE_PHASE + 1);
-      if (p == CYCLES_PER_XING) begin
-        run_to(xing + 1, 0);
-        n_phase9++;
-      end else run_to(xing, p);
-      up_xing = (p == CYCLES_PER_XING) ? xing - 1 : xing;
-      up_phase = p - 1;
+      if (p == CYCLES_PER_XING) run_to(xing + 1, 0);
+      else run_to(xing, p);
+      // a crossing after the last flip: units report to trl_health 2 to 5 cycles after the
+      // flip, so two flips a few cycles apart can land in one counted cycle
+      while (last_flip_cycle >= 0 && cycle - 1 < last_flip_cycle + CYCLES_PER_XING) tick();
+      last_flip_cycle = cycle - 1;
+      up_xing = (phase == 0) ? xing - 1 : xing;
+      up_phase = (phase == 0) ? CYCLES_PER_XING - 1 : phase - 1;
+      if (up_phase == CYCLES_PER_XING - 1) n_phase9++;
       target = upset_target_e'(lcg_range(rng, 0, UP_TARGETS - 1));
       width = (target == UP_COMMIT_TARGET) ? MODULE_IDX_BITS + 1 :
           (target == UP_QUARANTINE || target == UP_SEL_STAGING) ? NUM_MODULES : 64;
-      upset_copy(target, lcg_range(rng, 0, 2), lcg_range(rng, 0, width - 1),
-                 lcg_range(rng, 0, 1023));
+      copy = lcg_range(rng, 0, 2);
+      bit_idx = lcg_range(rng, 0, width - 1);
+      index = lcg_range(rng, 0, 1023);
+      upset_copy(target, copy, bit_idx, index);
+      ru_note_flip(ru_upset_id(int'(target), index), copy, bit_idx);  // trace (tb_upset_regs.svh)
       n_upsets++;
       n_by_target[target]++;
       if (up_phase == CYCLES_PER_XING - 1 && write_commit_xing.exists(up_xing)) begin
@@ -1005,9 +1038,9 @@ task automatic test_upset_wide();
     if (n_by_target[i] == 0) fail($sformatf("no upset of %s", upset_name(upset_target_e'(i))));
   end
   $display(
-      "FIGURE upset: %0d single-copy upsets (%0d in phase 9), VOTER_MISMATCH_CNT %0d (expected >= %0d)",
-      n_upsets, n_phase9, v, n_upsets);
-  if (v < n_upsets) fail($sformatf("VOTER_MISMATCH_CNT %0d below %0d upsets", v, n_upsets));
+      "FIGURE upset: %0d single-copy upsets (%0d in phase 9, %0d on a write's commit cycle), VOTER_MISMATCH_CNT %0d (expected %0d)",
+      n_upsets, n_phase9, n_on_commit, v, n_upsets);
+  if (v != n_upsets) fail($sformatf("VOTER_MISMATCH_CNT %0d, %0d upsets", v, n_upsets));
   reg_read_unchecked(REG_ERR_STATUS, v, model_v);
   if (!v[ERRS_VOTER]) fail($sformatf("ERR_STATUS %02h without VOTER after upsets", v));
   if ((v & ~(32'h1 << ERRS_VOTER)) != model_v)
@@ -1114,6 +1147,19 @@ task automatic test_saturate_cnt();
   if ($test$plusargs("SAT_ALL")) saturate_all();
 endtask
 
+// Register path per test (doc/testplan.rst, "Register path per test"): the pins where the test's
+// untimed accesses are few, on the small build; the large build keeps the backdoor (blocks of 12
+// words cost minutes of CPU there, and its runs were not repeated on the pins).
+localparam int I2C_BLOCK_MODULES_MAX = 4;
+
+function automatic bit on_i2c(input string name);
+  if (NUM_MODULES > I2C_BLOCK_MODULES_MAX) return 0;
+  case (name)
+    "smoke", "secded", "missing", "align_delay", "staging": return 1;
+    default: return 0;
+  endcase
+endfunction
+
 task automatic run_test(input string name);
   int profile;
   int max_threshold;
@@ -1215,6 +1261,7 @@ task automatic run_test(input string name);
     end
   endcase
   start(profile, max_threshold, code);
+  reg_path = on_i2c(name) ? PATH_I2C : PATH_BACKDOOR;
   case (name)
     "smoke": test_smoke();
     "random": test_random();

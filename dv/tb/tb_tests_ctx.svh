@@ -51,10 +51,13 @@ function automatic void cover_print();
   int n_cb;
   int n_tr;
   int r;
+  string hit_list;
   hit = 0;
+  hit_list = "";
   for (int i = 0; i < COV_BINS; i++) begin
     if (cov_hits[i] == 0) continue;
     hit++;
+    hit_list = {hit_list, $sformatf(" %0d:%0d", i, cov_hits[i])};
     r = i;
     seen_tr[r%2] = 1;
     r /= 2;
@@ -79,6 +82,9 @@ function automatic void cover_print();
   $display(
       "COVER ctx cross %0d/%0d (commit state x target frame x fc x clear busy x training, %0d crossings): states %0d/%0d, target %0d/%0d, fc %0d/%0d, clear busy %0d/2, training %0d/2",
       hit, COV_BINS, cov_samples, n_cs, COV_STATES, n_ts, COV_TARGET, n_fc, COV_FC, n_cb, n_tr);
+  // Hit bins by index (row-major over the dims) for the merge over the test list.
+  $display("COVBINS ctx dims %0d,%0d,%0d,2,2 samples %0d hits%s", COV_STATES, COV_TARGET, COV_FC,
+           cov_samples, hit_list);
 endfunction
 
 // ================================================================ frame hooks

@@ -1,6 +1,6 @@
 `timescale 1ns / 1ps
-// Trelleborg-AE top-level testbench: input, fast-command and register-bus BFMs, backdoors, lane
-// monitor and a scoreboard against the C reference model. +TEST=name +SEED=n pick the run.
+// Trelleborg-AE top-level testbench: input, fast-command and I2C BFMs, register-bus backdoor and
+// monitor, lane monitor and a scoreboard against the C reference model. +TEST=name +SEED=n.
 module tb_top;
   import trl_pkg::*;
 
@@ -10,7 +10,11 @@ module tb_top;
   localparam int READ_CARE_DELAY = 13;  // cycles after a read before its model compare
   localparam int SETTLE_MAX_CYCLES = 400;  // a write held longer by the settle rule fails
   localparam int STATE_PHASE = 5;  // module-state backdoor writes land on this phase
-  localparam logic [6:0] I2C_ADDR = 7'h52;
+  // An I2C write that needs the settle rule is placed on phases 2..7: the model's open cycles
+  // are phase 0 of a step's crossing (Context store operations, Commit timing).
+  localparam int I2C_REQ_PHASE_LO = 3;  // planned request phases, one cycle of margin each side
+  localparam int I2C_REQ_PHASE_HI = 6;
+  localparam int I2C_REQ_LAT_GUESS = 130;  // pin-to-bus cycles until the first write is seen
 
   `include "tb_dpi.svh"
   `include "tb_gen.svh"
@@ -25,6 +29,11 @@ module tb_top;
   logic [  NUM_LANES-1:0][LANE_BITS-1:0] lane_data;
   logic                                  lane_sof;
   logic                                  i2c_sda_oe;
+  logic                                  i2c_scl;
+  logic                                  i2c_sda;
+  logic                                  i2c_hold = 1'b0;
+  logic                                  i2c_at_hold;
+  logic [            6:0]                i2c_addr = 7'h52;  // strap, drawn per seed
   logic                                  alarm;
 
   initial clk = 1'b0;
@@ -39,11 +48,21 @@ module tb_top;
       .fc_code_i   (fc_code),
       .lane_data_o (lane_data),
       .lane_sof_o  (lane_sof),
-      .i2c_scl_i   (1'b1),
-      .i2c_sda_i   (1'b1),
+      .i2c_scl_i   (i2c_scl),
+      .i2c_sda_i   (i2c_sda),
       .i2c_sda_oe_o(i2c_sda_oe),
-      .i2c_addr_i  (I2C_ADDR),
+      .i2c_addr_i  (i2c_addr),
       .alarm_o     (alarm)
+  );
+
+  // Fast-mode Plus controller on the pins; SDA is the wired AND of both sides.
+  tb_i2c_ctrl u_i2c_ctrl (
+      .clk_i    (clk),
+      .sda_oe_i (i2c_sda_oe),
+      .hold_i   (i2c_hold),
+      .scl_o    (i2c_scl),
+      .sda_o    (i2c_sda),
+      .at_hold_o(i2c_at_hold)
   );
 
   // ---------------------------------------------------------------- run state
@@ -127,6 +146,9 @@ module tb_top;
     int          at_phase     = 0;
     bit          busy_ok      = 0;  // may be the second write of a crossing
     bit          no_check     = 0;  // read data the model cannot know (upsets): test checks it
+    bit          backdoor     = 1;  // through the bus backdoor, else through the I2C pins
+    bit          chain        = 0;  // continues the previous op's I2C transfer (auto-increment)
+    bit          req_seen     = 0;
     int          expect_code  = -1;  // code the specification gives, -1 not checked
     bit          done         = 0;
     bit          dropped      = 0;
@@ -156,13 +178,46 @@ module tb_top;
   logic  [15:0] bd_req_addr = '0;
   logic  [31:0] bd_req_wdata = '0;
 
-  // The bus engine is not built: the backdoor owns the request side for the whole run.
+  // Register path. The backdoor forces the request side of reg_bus only while a backdoor access
+  // may be in flight; otherwise the I2C bus engine drives it and the monitor reports it.
+  typedef enum int {
+    PATH_BACKDOOR,
+    PATH_I2C
+  } reg_path_e;
+  reg_path_e reg_path = PATH_BACKDOOR;  // route of untimed accesses; timed ones use the backdoor
+  bit        bd_force = 1;
+
   initial begin
-    force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
-    force dut.u_i2c.reg_bus.req_write = bd_req_write;
-    force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
-    force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
+    forever begin
+      if (bd_force) begin
+        force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
+        force dut.u_i2c.reg_bus.req_write = bd_req_write;
+        force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
+        force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
+      end else begin
+        release dut.u_i2c.reg_bus.req_valid;
+        release dut.u_i2c.reg_bus.req_write;
+        release dut.u_i2c.reg_bus.req_addr;
+        release dut.u_i2c.reg_bus.req_wdata;
+      end
+      @(bd_force);
+    end
   end
+
+  // I2C path: ops handed to the worker, the bus requests it expects, the monitor's open request.
+  reg_op  i2c_q       [$];
+  reg_op  i2c_expect_q[$];
+  reg_op  mon_cur = null;
+  int     mon_wait = 0;
+  bit     i2c_busy = 0;  // a transfer on the pins (worker or a test's own)
+  bit     i2c_at_hold_q = 0;
+  longint i2c_rise_cycle = -1;  // cycle the held SCL rose in (last bit of a word)
+  int     i2c_req_lat = -1;  // cycles from that rise to the write request, as measured
+  int     i2c_req_lat_min = 0;
+  int     i2c_req_lat_max = 0;
+  int     n_i2c_words = 0;
+  int     n_i2c_held = 0;  // writes placed by holding SCL
+  bit     i2c_wdog_seen = 0;  // WDOG_LAST holds 5 (I2C watchdog), unknown to the model
 
   // ---------------------------------------------------------------- context backdoor
   logic [CODEWORD_BITS-1:0] bd_image      [CTX_IMAGE_WORDS];
@@ -512,7 +567,8 @@ module tb_top;
   endfunction
 
   function automatic void monitor_cycle();
-    if (i2c_sda_oe !== 1'b0) fail("i2c_sda_oe_o is not 0");
+    cover_regs_cycle();  // in tb_cover_regs.svh
+    if (!u_i2c_ctrl.busy && i2c_sda_oe !== 1'b0) fail("i2c_sda_oe_o is 1 outside a transfer");
     if (!locked || xing < int'(LATENCY_XINGS)) begin
       if (lane_sof !== 1'b0 || lane_data !== '0) begin
         fail($sformatf(
@@ -661,12 +717,12 @@ module tb_top;
     op.rsp_ok = dut.u_i2c.reg_bus.rsp_ok;
     op.rsp_err = int'(dut.u_i2c.reg_bus.rsp_err);
     op.rsp_rdata = dut.u_i2c.reg_bus.rsp_rdata;
-    op.done = 1;
+    if (op.backdoor) op.done = 1;  // an I2C op is done when its transfer is
     exp_ok = (op.model_err == 0);
     if (trace_reg) begin
       $display(
-          "REG %s %04h data %08h at (%0d, %0d): model err %02h rdata %08h, DUT ok %0d err %02h rdata %08h (time %0t)",
-          op.write ? "write" : "read ", op.addr, op.data, op.req_xing, op.req_phase, op.model_err,
+          "REG %s %s %04h data %08h at (%0d, %0d): model err %02h rdata %08h, DUT ok %0d err %02h rdata %08h (time %0t)",
+          op.backdoor ? "bus" : "i2c", op.write ? "write" : "read ", op.addr, op.data, op.req_xing, op.req_phase, op.model_err,
           op.model_rdata, op.rsp_ok, op.rsp_err, op.rsp_rdata, $time);
     end
     if (!op.write && !op.no_check) read_cmp_q.push_back(op);  // data compared under read_care
@@ -743,26 +799,119 @@ module tb_top;
         (addr >= int'(REG_ALIGN_DELAY) && addr < int'(REG_ALIGN_DELAY) + 64);
   endfunction
 
+  // The request of op on the cycle being driven, to the model (Register writes and state changes).
+  function automatic void model_request(input reg_op op);
+    op.req_xing  = xing;
+    op.req_phase = phase;
+    op.req_cycle = cycle;
+    op.req_seen  = 1;
+    if (op.write) begin
+      op.model_err = trl_model_reg_write(xing, phase, op.addr, op.data);
+      if (op.model_err == 0) write_commit_xing[(phase == CYCLES_PER_XING - 1) ? xing + 1 : xing] = 1;
+      next_write_xing = (phase == CYCLES_PER_XING - 1) ? xing + 2 : xing + 1;
+    end else begin
+      op.model_err = trl_model_reg_read(xing, phase, op.addr, op.model_rdata);
+    end
+  endfunction
+
+  function automatic int rsp_timeout(input reg_op op);
+    return (!op.write && is_ctx_read(op.addr)) ? RSP_TIMEOUT_CTX : RSP_TIMEOUT;
+  endfunction
+
+  // Passive monitor of reg_bus while the I2C bus engine drives it: each request goes to the model
+  // on its cycle and must be the word the controller sent; the response is checked as for the
+  // backdoor.
+  function automatic void bus_monitor();
+    reg_op op;
+    bit    rsp;
+    if (bd_force) return;
+    rsp = dut.u_i2c.reg_bus.rsp_valid;
+    if (mon_cur != null) begin
+      mon_wait++;
+      if (rsp === 1'b1) begin
+        reg_complete(mon_cur);
+        mon_cur = null;
+      end else if (mon_wait > rsp_timeout(mon_cur)) begin
+        fail($sformatf("no response to the I2C %s %04h within %0d cycles",
+                       mon_cur.write ? "write" : "read", mon_cur.addr, rsp_timeout(mon_cur)));
+        mon_cur.dropped = 1;
+        mon_cur = null;
+      end
+    end else if (rsp === 1'b1) fail("rsp_valid without a request (I2C path)");
+    if (dut.u_i2c.reg_bus.req_valid !== 1'b1) return;
+    if (mon_cur != null) begin
+      fail("register-bus request while one is outstanding (I2C path)");
+      return;
+    end
+    if (i2c_expect_q.size() == 0) begin
+      fail($sformatf("register-bus %s %04h data %08h with no word sent on the pins",
+                     dut.u_i2c.reg_bus.req_write ? "write" : "read", dut.u_i2c.reg_bus.req_addr,
+                     dut.u_i2c.reg_bus.req_wdata));
+      return;
+    end
+    op = i2c_expect_q.pop_front();
+    if (dut.u_i2c.reg_bus.req_write !== op.write || int'(dut.u_i2c.reg_bus.req_addr) != op.addr ||
+        (op.write && dut.u_i2c.reg_bus.req_wdata !== op.data)) begin
+      fail($sformatf("register-bus %s %04h data %08h, the pins sent %s %04h data %08h",
+                     dut.u_i2c.reg_bus.req_write ? "write" : "read", dut.u_i2c.reg_bus.req_addr,
+                     dut.u_i2c.reg_bus.req_wdata, op.write ? "write" : "read", op.addr, op.data));
+    end
+    if (op.write && i2c_rise_cycle >= 0) begin
+      i2c_req_lat = int'(cycle - i2c_rise_cycle);
+      if (n_i2c_words == 0 || i2c_req_lat < i2c_req_lat_min) i2c_req_lat_min = i2c_req_lat;
+      if (n_i2c_words == 0 || i2c_req_lat > i2c_req_lat_max) i2c_req_lat_max = i2c_req_lat;
+      n_i2c_words++;
+      i2c_rise_cycle = -1;
+    end
+    if (op.write && needs_settle(op.addr) && locked &&
+        trl_model_write_settled(xing, phase, op.addr, op.data) == 0) begin
+      fail($sformatf("I2C write %04h data %08h requested on (%0d, %0d), a cycle the model leaves open (SCL hold placed it for a latency of %0d)",
+                     op.addr, op.data, xing, phase, i2c_req_lat));
+    end
+    model_request(op);
+    mon_cur  = op;
+    mon_wait = 0;
+  endfunction
+
+  // Hold point of the controller (last bit of a written word): when the word needs the settle
+  // rule, SCL stays low until the request would land on phases I2C_REQ_PHASE_LO..HI.
+  function automatic void i2c_hold_cycle();
+    int lat;
+    int req_phase;
+    bit held;
+    if (i2c_at_hold_q && !i2c_at_hold) i2c_rise_cycle = cycle;  // SCL rose in this cycle
+    i2c_at_hold_q = i2c_at_hold;
+    held = i2c_hold;
+    i2c_hold = 1'b0;
+    if (!i2c_at_hold || !locked || !needs_settle(u_i2c_ctrl.cur_word_ptr)) return;
+    lat = (i2c_req_lat < 0) ? I2C_REQ_LAT_GUESS : i2c_req_lat;
+    req_phase = (phase + 1 + lat) % CYCLES_PER_XING;  // released now, SCL rises next cycle
+    i2c_hold = req_phase < I2C_REQ_PHASE_LO || req_phase > I2C_REQ_PHASE_HI;
+    if (i2c_hold && !held) n_i2c_held++;
+  endfunction
+
+  function automatic bit bus_free();
+    return reg_cur == null && mon_cur == null && !i2c_busy && i2c_q.size() == 0;
+  endfunction
+
   function automatic void reg_fsm();
     reg_op op;
     bit    ready;
     bit    rsp;
-    int    timeout;
     rsp = dut.u_i2c.reg_bus.rsp_valid;
     bd_req_valid = 1'b0;
     read_cmp();
     if (reg_cur != null) begin
       reg_wait++;
-      timeout = (!reg_cur.write && is_ctx_read(reg_cur.addr)) ? RSP_TIMEOUT_CTX : RSP_TIMEOUT;
       if (rsp === 1'b1) begin
         reg_complete(reg_cur);
         reg_cur = null;
-      end else if (reg_wait > timeout) begin
+      end else if (reg_wait > rsp_timeout(reg_cur)) begin
         fail($sformatf(
              "no response to register %s %04h within %0d cycles",
              reg_cur.write ? "write" : "read",
              reg_cur.addr,
-             timeout
+             rsp_timeout(reg_cur)
              ));
         reg_cur.done = 1;
         reg_cur.dropped = 1;
@@ -770,9 +919,17 @@ module tb_top;
       end
       return;
     end
-    if (rsp !== 1'b0) fail("rsp_valid without a request");
+    if (bd_force && rsp !== 1'b0) fail("rsp_valid without a request");
+    if (reg_q.size() != 0 && !reg_q[0].backdoor) begin
+      // to the I2C worker, in order (a block at once); the bus engine drives reg_bus from here
+      bd_force = 0;
+      while (reg_q.size() != 0 && !reg_q[0].backdoor) i2c_q.push_back(reg_q.pop_front());
+      return;
+    end
+    if (reg_q.size() == 0 && reg_path == PATH_I2C) bd_force = 0;
     if (!locked || reg_q.size() == 0) return;
     op = reg_q[0];
+    if (!bus_free()) return;  // transfers on the pins go first
     ready = op.at_xing < 0 || xing > op.at_xing || (xing == op.at_xing && phase >= op.at_phase);
     // One write buffer, committed at the end of phase 9: a write on phase 9 of crossing j is
     // committed at the end of crossing j + 1 and holds the buffer until then.
@@ -792,23 +949,88 @@ module tb_top;
     end
     if (!ready) return;
     void'(reg_q.pop_front());
-    op.req_xing  = xing;
-    op.req_phase = phase;
-    op.req_cycle = cycle;
+    bd_force     = 1;  // the force follows in this time step, before the sampling edge
     bd_req_valid = 1'b1;
     bd_req_write = op.write;
     bd_req_addr  = 16'(op.addr);
     bd_req_wdata = op.data;
-    if (op.write) begin
-      op.model_err = trl_model_reg_write(xing, phase, op.addr, op.data);
-      if (op.model_err == 0) write_commit_xing[(phase == CYCLES_PER_XING - 1) ? xing + 1 : xing] = 1;
-      next_write_xing = (phase == CYCLES_PER_XING - 1) ? xing + 2 : xing + 1;
-    end else begin
-      op.model_err = trl_model_reg_read(xing, phase, op.addr, op.model_rdata);
-    end
+    model_request(op);
     reg_cur  = op;
     reg_wait = 0;
   endfunction
+
+  // ---------------------------------------------------------------- I2C worker
+  // Runs the ops reg_fsm hands over as transfers on the pins: a write is [W ptr][4 bytes] STOP, a
+  // read [W ptr] rSTART [R][4 bytes] STOP; chained ops continue the transfer (auto-increment).
+  // ACK of every byte 3 against the model's answer, read bytes against the model's data.
+  function automatic void i2c_check_expect(input string what);
+    if (i2c_expect_q.size() == 0) return;
+    fail($sformatf("%s: %0d words sent on the pins without a register-bus request, first %04h",
+                   what, i2c_expect_q.size(), i2c_expect_q[0].addr));
+    i2c_expect_q.delete();
+  endfunction
+
+  // An op for a test's own transfer (not queued): the monitor fills it in when its request comes.
+  function automatic reg_op i2c_op(input bit write, input int addr, input int unsigned data,
+                                   input int expect_code = -1);
+    reg_op op;
+    op = new;
+    op.write = write;
+    op.addr = addr;
+    op.data = data;
+    op.expect_code = expect_code;
+    op.backdoor = 0;
+    return op;
+  endfunction
+
+  // [W ptr][the words of ops][n_extra bytes of one more word], then STOP or a repeated START.
+  task automatic i2c_write_words(input int ptr, input reg_op ops[$], input int n_extra = 0,
+                                 input bit rstart = 0);
+    logic [7:0] bytes[$];
+    bit         acks [$];
+    foreach (ops[k]) begin
+      for (int b = 0; b < 4; b++) bytes.push_back(8'(ops[k].data >> (8 * b)));
+      i2c_expect_q.push_back(ops[k]);
+    end
+    for (int b = 0; b < n_extra; b++) bytes.push_back(8'(lcg_next(rng)));
+    u_i2c_ctrl.write_txn(ptr, bytes, rstart, acks);
+    i2c_check_expect("I2C write");
+    foreach (acks[i]) begin
+      if (i % 4 != 3 && !acks[i])
+        fail($sformatf("I2C byte %0d of the word at %04h not ACKed", i % 4, (ptr + 4 * (i / 4)) & 32'hFFFF));
+    end
+    foreach (ops[k]) begin
+      if (ops[k].req_seen && acks[4*k+3] != (ops[k].model_err == 0))
+        fail($sformatf("I2C word %04h data %08h: %s on byte 3, the model's answer %02h",
+                       ops[k].addr, ops[k].data, acks[4*k+3] ? "ACK" : "NACK", ops[k].model_err));
+      ops[k].done = 1;
+    end
+  endtask
+
+  // [W ptr] rSTART (or the caller's repeated START) [R][the words of ops] STOP.
+  task automatic i2c_read_words(input int ptr, input reg_op ops[$], input bit after_rstart = 0);
+    logic [ 7:0] bytes[$];
+    int unsigned w;
+    int unsigned care;
+    foreach (ops[k]) i2c_expect_q.push_back(ops[k]);
+    if (!after_rstart) u_i2c_ctrl.point_rstart(ptr);
+    u_i2c_ctrl.read_txn(4 * ops.size(), 1, bytes);
+    i2c_check_expect("I2C read");
+    foreach (ops[k]) begin
+      w = {bytes[4*k+3], bytes[4*k+2], bytes[4*k+1], bytes[4*k]};
+      if (ops[k].req_seen && !ops[k].dropped) begin
+        if (w != ops[k].rsp_rdata)
+          fail($sformatf("I2C read %04h: the pins carry %08h, the register bus returned %08h",
+                         ops[k].addr, w, ops[k].rsp_rdata));
+        care = trl_model_read_care(ops[k].req_xing, ops[k].req_phase, ops[k].addr);
+        if (!ops[k].no_check && ((w ^ ops[k].model_rdata) & care) != 0)
+          fail($sformatf("I2C read %04h requested (%0d, %0d): %08h on the pins, the model %08h (care %08h)",
+                         ops[k].addr, ops[k].req_xing, ops[k].req_phase, w, ops[k].model_rdata, care));
+      end
+      ops[k].rsp_rdata = w;
+      ops[k].done = 1;
+    end
+  endtask
 
   function automatic void drive_cycle();
     if (!rst_n) begin
@@ -822,6 +1044,8 @@ module tb_top;
       xing     = 0;
       phase    = 0;
     end
+    bus_monitor();
+    i2c_hold_cycle();
     if (!locked) begin
       drive_junk(1'b0);
       reg_fsm();
@@ -862,11 +1086,29 @@ module tb_top;
     @(cycle_done);
   endtask
 
+  initial begin : i2c_worker
+    reg_op ops[$];
+    forever begin
+      @(cycle_done);
+      if (i2c_q.size() == 0 || i2c_busy) continue;
+      ops = {i2c_q.pop_front()};
+      while (i2c_q.size() != 0 && i2c_q[0].chain && i2c_q[0].write == ops[0].write)
+        ops.push_back(i2c_q.pop_front());
+      i2c_busy = 1;
+      if (ops[0].write) i2c_write_words(ops[0].addr, ops);
+      else i2c_read_words(ops[0].addr, ops);
+      i2c_busy = 0;
+    end
+  end
+
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
   `include "tb_tests_rst.svh"
   `include "tb_tests_ctx.svh"
+  `include "tb_cover_regs.svh"
   `include "tb_tests_pack.svh"
+  `include "tb_tests_i2c.svh"
+  `include "tb_upset_regs.svh"
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -882,10 +1124,20 @@ module tb_top;
     void'($value$plusargs("INJECT_AT=%d", inject_at));
     void'($value$plusargs("XINGS=%d", run_len));
     rng = seed_state(seed, 32'h7A11);
+    begin  // I2C strap from its own stream, so the traffic stream is that of the backdoor bench
+      longint unsigned addr_state;
+      addr_state = seed_state(seed, 32'h12C0);
+      i2c_addr = 7'(lcg_range(addr_state, 8, 119));  // outside the reserved 0x00..07, 0x78..7F
+    end
+    u_i2c_ctrl.addr = i2c_addr;
+    u_i2c_ctrl.set_seed(seed);
+    u_i2c_ctrl.hold_en = 1;
     $display("TEST %s seed %0d build N=%0d L=%0d C=%0d G=%0d K=%0d", test_name, seed, NUM_MODULES,
              NUM_LANES, LINK_BITS, GUARANTEE_BITS, KEEP_MIN);
     if (test_name == "reset_upset") run_reset_upset();  // in tb_tests_rst.svh
     else if (test_name == "fairness_share") run_fairness_share();  // in tb_tests_pack.svh
+    else if (i2c_test_known(test_name)) run_i2c_test(test_name);  // in tb_tests_i2c.svh
+    else if (test_name == "regs_upset") run_regs_upset();  // in tb_upset_regs.svh
     else run_test(test_name);
   end
 endmodule

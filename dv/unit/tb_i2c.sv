@@ -1,26 +1,13 @@
-// trl_i2c_target unit bench: an I2C controller BFM at the Fast-mode Plus limits (zero data hold,
-// minimum setup, tLOW and tHIGH at their minima, 50 ns spikes on both lines) and a register-bus
-// responder that refuses some addresses. Expected values come from the BFM's own bookkeeping.
+// trl_i2c_target unit bench: the shared Fast-mode Plus controller (tb_i2c_ctrl) and a register-bus
+// responder that refuses some addresses; expected values from the bench's own bookkeeping.
 // Plusargs: +seed=<n> (1), +test=<name> (all), +spike_pct=<0..100> (30), +txns=<n> (60).
 module tb_i2c;
   import trl_pkg::*;
 
-  // ---------------------------------------------------------------- Fast-mode Plus limits, ns
-  localparam realtime T_LOW = 500.0;
+  // the controller's figures the bench needs, ns
   localparam realtime T_HIGH = 260.0;
-  localparam realtime T_SU_DAT = 50.0;
-  localparam realtime T_SU_STA = 260.0;
-  localparam realtime T_HD_STA = 260.0;
-  localparam realtime T_SU_STO = 260.0;
   localparam realtime T_BUF = 500.0;
-  localparam realtime T_VD_MAX = 450.0;  // tVD;DAT and tVD;ACK
-  localparam realtime T_SPIKE = 50.0;
   localparam realtime T_CLK = 2.5;
-  // spike windows inside a bit: low phase (after the zero-hold change, before the setup change)
-  // and high phase, each at least 100 ns from an edge
-  localparam realtime LOW_SPIKE_SCL = 150.0;
-  localparam realtime LOW_SPIKE_SDA = 250.0;
-  localparam realtime HIGH_SPIKE = 100.0;
 
   localparam int unsigned WDOG_CYCLES = 1 << 20;
   localparam int unsigned FILTER_SLACK = 40;  // cycles: synchronizer, filter and registers
@@ -30,25 +17,12 @@ module tb_i2c;
   localparam int unsigned RSV_BASE = 32'hE000;  // writes RESERVED_ADDR, reads READ_RESERVED
   localparam int unsigned REGION_SIZE = 32'h1000;
 
-  typedef enum int {
-    CAT_ACK,       // ACK of an address, pointer or data byte 0..2
-    CAT_ACK_WORD,  // ACK of byte 3: after the register-bus write
-    CAT_RD_FIRST,  // bit 7 of byte 0 of a read word: after the register-bus read
-    CAT_RD,        // other read bits
-    CAT_RELEASE,   // release of SDA after a target slot
-    CAT_COUNT
-  } cat_e;
-
   // ---------------------------------------------------------------- clock, lines, DUT
   logic clk;
   logic rst_n;
   initial clk = 1'b0;
   always #1.25 clk = ~clk;  // 400 MHz
 
-  logic scl_ctl = 1'b1;  // controller's open-drain outputs, 1 released
-  logic sda_ctl = 1'b1;
-  logic scl_spike = 1'b0;
-  logic sda_spike = 1'b0;
   logic sda_oe;
   logic scl_line;
   logic sda_line;
@@ -59,8 +33,14 @@ module tb_i2c;
   logic wdog_trip;
   logic mismatch;
 
-  assign scl_line = scl_ctl ^ scl_spike;
-  assign sda_line = (sda_ctl && !sda_oe) ^ sda_spike;
+  tb_i2c_ctrl u_ctrl (
+      .clk_i    (clk),
+      .sda_oe_i (sda_oe),
+      .hold_i   (1'b0),
+      .scl_o    (scl_line),
+      .sda_o    (sda_line),
+      .at_hold_o()
+  );
 
   trl_reg_if bus ();
 
@@ -101,18 +81,12 @@ module tb_i2c;
   int n_words_read = 0;
   int n_partial = 0;
   int n_ignored = 0;
-  int n_spikes = 0;
   int n_upsets = 0;
   int n_mismatch = 0;
   int n_reqs = 0;
-  int n_scl_edges_pin = 0;  // SCL transitions of the controller, spikes excluded
   int n_scl_edges_seen = 0;  // filtered SCL edges inside the target
-  realtime tvd_max[CAT_COUNT];
-  realtime tvd_min[CAT_COUNT];
-  int tvd_n[CAT_COUNT];
   int wdog_latency_min = 0;
   int wdog_latency_max = 0;
-  bit wdog_window = 0;  // the watchdog may release SDA while SCL is high
 
   function automatic void fail(input string msg);
     errors++;
@@ -270,137 +244,6 @@ module tb_i2c;
     end
   end
 
-  // ---------------------------------------------------------------- SDA monitor
-  bit drive_allowed = 0;  // the BFM is in a slot the target may drive
-  realtime oe_changed_at = 0;
-
-  always @(sda_oe) begin
-    oe_changed_at = $realtime;
-    if (rst_n && sda_oe && !drive_allowed) fail("target pulls SDA outside its slots");
-    if (rst_n && scl_ctl && !wdog_window) fail("target changes SDA while SCL is high");
-  end
-
-  always @(scl_ctl) if (rst_n) n_scl_edges_pin++;
-
-  function automatic void note_tvd(input cat_e cat, input realtime t);
-    if (tvd_n[cat] == 0 || t > tvd_max[cat]) tvd_max[cat] = t;
-    if (tvd_n[cat] == 0 || t < tvd_min[cat]) tvd_min[cat] = t;
-    tvd_n[cat]++;
-  endfunction
-
-  // ---------------------------------------------------------------- controller BFM
-  task automatic spike(input bit on_sda);
-    realtime phase_ofs;
-    phase_ofs = real'(rnd(2500)) / 1000.0;  // start phase against the core clock
-    #(phase_ofs);
-    if (on_sda) sda_spike = 1'b1;
-    else scl_spike = 1'b1;
-    #(T_SPIKE);
-    sda_spike = 1'b0;
-    scl_spike = 1'b0;
-    n_spikes++;
-    #(T_CLK - phase_ofs);
-  endtask
-
-  // Up to one core clock on top of a limit, so the edges walk over the sampling phase.
-  function automatic realtime jitter();
-    return real'(rnd(2500)) / 1000.0;
-  endfunction
-
-  function automatic bit spike_now();
-    return rnd(100) < spike_pct;
-  endfunction
-
-  // One SCL clock, entered and left with SCL high. The controller changes SDA at the fall (zero
-  // hold, to a random value) and sets the bit tSU;DAT before the rise. seen: SDA at the rise.
-  task automatic bit_slot(input bit value, input bit ctl_drives, input cat_e cat, output bit seen,
-                          input bit hold_low = 0);
-    realtime t_fall;
-    bit oe_at_fall;
-    oe_at_fall = sda_oe;
-    scl_ctl = 1'b0;
-    t_fall = $realtime;
-    drive_allowed = !ctl_drives;
-    sda_ctl = ctl_drives ? 1'(rnd(2)) : 1'b1;
-    if (hold_low) return;  // watchdog test: SCL stays low
-    #(LOW_SPIKE_SCL);
-    if (spike_now()) spike(1'b0);
-    else #(T_SPIKE + T_CLK);
-    #(LOW_SPIKE_SDA - LOW_SPIKE_SCL - T_SPIKE - T_CLK);
-    if (spike_now()) spike(1'b1);
-    else #(T_SPIKE + T_CLK);
-    #(T_LOW - T_SU_DAT - LOW_SPIKE_SDA - T_SPIKE - T_CLK + jitter());
-    sda_ctl = ctl_drives ? value : 1'b1;
-    #(T_SU_DAT);
-    scl_ctl = 1'b1;
-    seen = sda_line;
-    if (ctl_drives) begin
-      if (sda_oe) fail("target pulls SDA in a controller bit");
-      if (oe_at_fall && oe_changed_at > t_fall) note_tvd(CAT_RELEASE, oe_changed_at - t_fall);
-    end else if (oe_changed_at > t_fall) begin
-      note_tvd(cat, oe_changed_at - t_fall);
-      if (oe_changed_at - t_fall > T_VD_MAX)
-        fail($sformatf("target data valid %0.1f ns after the SCL fall", oe_changed_at - t_fall));
-    end
-    #(HIGH_SPIKE);
-    if (spike_now()) spike(rnd(2) == 1);
-    else #(T_SPIKE + T_CLK);
-    #(T_HIGH - HIGH_SPIKE - T_SPIKE - T_CLK + jitter());
-    if (sda_line != seen) fail("SDA changed while SCL was high");
-  endtask
-
-  task automatic start_cond();
-    sda_ctl = 1'b0;
-    #(T_HD_STA + jitter());
-  endtask
-
-  // From SCL high after an ACK slot.
-  task automatic rstart_cond();
-    scl_ctl = 1'b0;
-    drive_allowed = 0;
-    sda_ctl = 1'b1;
-    #(T_LOW + jitter());
-    scl_ctl = 1'b1;
-    #(T_SU_STA + jitter());
-    sda_ctl = 1'b0;
-    #(T_HD_STA + jitter());
-  endtask
-
-  // STOP, then the bus-free time, with a spike on each line while idle.
-  task automatic stop_cond();
-    scl_ctl = 1'b0;
-    drive_allowed = 0;
-    sda_ctl = 1'b0;
-    #(T_LOW + jitter());
-    scl_ctl = 1'b1;
-    #(T_SU_STO + jitter());
-    sda_ctl = 1'b1;
-    #(T_BUF / 4);
-    if (spike_now()) spike(1'b1);
-    else #(T_SPIKE + T_CLK);
-    if (spike_now()) spike(1'b0);
-    else #(T_SPIKE + T_CLK);
-    #(T_BUF * 3 / 4 - 2 * (T_SPIKE + T_CLK));
-  endtask
-
-  // Byte to the target; ack: the target pulled SDA in the ACK slot.
-  task automatic send_byte(input logic [7:0] b, output bit ack, input cat_e ack_cat = CAT_ACK);
-    bit seen;
-    for (int i = 7; i >= 0; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
-    bit_slot(1'b1, 1'b0, ack_cat, seen);
-    ack = !seen;
-  endtask
-
-  // Byte from the target, then the controller's ACK (1) or NACK (0).
-  task automatic recv_byte(output logic [7:0] b, input bit ack, input bit first_of_word);
-    bit seen;
-    for (int i = 7; i >= 0; i--) begin
-      bit_slot(1'b1, 1'b0, (i == 7 && first_of_word) ? CAT_RD_FIRST : CAT_RD, seen);
-      b[i] = seen;
-    end
-    bit_slot(!ack, 1'b1, CAT_ACK, seen);
-  endtask
-
   // ---------------------------------------------------------------- transactions
   int bfm_ptr = 0;  // the BFM's model of the pointer: address of the word in progress
 
@@ -411,18 +254,12 @@ module tb_i2c;
     bit ack;
     logic [31:0] word;
     int code;
-    start_cond();
-    send_byte({own_addr, 1'b0}, ack);
-    if (!ack) fail("own address (write) not ACKed");
-    send_byte(8'(ptr >> 8), ack);
-    if (!ack) fail("pointer high byte not ACKed");
-    send_byte(8'(ptr), ack);
-    if (!ack) fail("pointer low byte not ACKed");
+    u_ctrl.address_ptr(ptr);
     bfm_ptr = ptr & 16'hFFFF;
     for (int i = 0; i < data.size(); i++) begin
       word[8*(i%4)+:8] = data[i];
       if (i % 4 != 3) begin
-        send_byte(data[i], ack);
+        u_ctrl.send_byte(data[i], ack);
         if (!ack) fail($sformatf("byte %0d of the word at %04h not ACKed", i % 4, bfm_ptr));
         // datapath upset test: flip a held byte after byte 1 of the chosen word
         if (i / 4 == upset_word && i % 4 == 1) begin
@@ -436,7 +273,7 @@ module tb_i2c;
       end else begin
         code = write_code(bfm_ptr);
         if (i / 4 != upset_word) exp_req_q.push_back('{1'b1, bfm_ptr, word});
-        send_byte(data[i], ack, CAT_ACK_WORD);
+        u_ctrl.send_byte(data[i], ack, 1);
         if (i / 4 == upset_word) begin
           if (ack) fail($sformatf("word at %04h with an upset held byte ACKed", bfm_ptr));
         end else if (ack != (code == 0)) begin
@@ -457,8 +294,8 @@ module tb_i2c;
                           1'b0});
       n_partial++;
     end
-    if (rstart) rstart_cond();
-    else stop_cond();
+    if (rstart) u_ctrl.rstart_cond();
+    else u_ctrl.stop_cond();
   endtask
 
   // [addr R] and n bytes from the pointer, the last one NACKed, then STOP. after_rstart: the
@@ -467,8 +304,8 @@ module tb_i2c;
     bit ack;
     logic [7:0] b;
     int unsigned word;
-    if (!after_rstart) start_cond();
-    send_byte({own_addr, 1'b1}, ack);
+    if (!after_rstart) u_ctrl.start_cond();
+    u_ctrl.send_byte({own_addr, 1'b1}, ack);
     if (!ack) fail("own address (read) not ACKed");
     word = 0;
     for (int i = 0; i < n; i++) begin
@@ -476,7 +313,7 @@ module tb_i2c;
         exp_req_q.push_back('{1'b0, bfm_ptr, 0});
         word = exp_read(bfm_ptr);
       end
-      recv_byte(b, i != n - 1, i % 4 == 0);
+      u_ctrl.recv_byte(b, i != n - 1, i % 4 == 0);
       if (b != 8'(word >> (8 * (i % 4))))
         fail($sformatf(
              "read byte %0d of the word at %04h: %02h, expected %02h",
@@ -490,7 +327,7 @@ module tb_i2c;
         n_words_read++;
       end
     end
-    stop_cond();
+    u_ctrl.stop_cond();
   endtask
 
   // [addr W][ptr hi][ptr lo] and a repeated START: the caller reads next.
@@ -499,30 +336,14 @@ module tb_i2c;
     write_txn(ptr, none, 1);
   endtask
 
-  // [addr W][ptr hi] STOP: the pointer is loaded only with its low byte, so it stays.
   task automatic ptr_hi_only_txn();
-    bit ack;
-    start_cond();
-    send_byte({own_addr, 1'b0}, ack);
-    if (!ack) fail("own address (write) not ACKed");
-    send_byte(8'(rnd(256)), ack);
-    if (!ack) fail("pointer high byte not ACKed");
-    stop_cond();
+    u_ctrl.ptr_hi_only_txn();
   endtask
 
   // A transfer to another address: the target stays silent (no ACK, no request).
   task automatic other_txn(input logic [6:0] addr, input bit rd, input int n);
-    bit ack;
-    bit seen;
-    start_cond();
-    send_byte({addr, rd}, ack);
-    if (ack) fail($sformatf("address %02h ACKed (own %02h)", addr, own_addr));
-    drive_allowed = 0;
-    for (int i = 0; i < n; i++) begin
-      for (int j = 0; j < 9; j++) bit_slot(1'(rnd(2)), 1'b1, CAT_ACK, seen);
-    end
+    u_ctrl.other_txn(addr, rd, n);
     n_ignored++;
-    stop_cond();
   endtask
 
   function automatic logic [6:0] other_addr();
@@ -595,13 +416,13 @@ module tb_i2c;
     read_txn(4);  // the last read stopped in a word: it starts again at that word
     settle("basic auto-increment");
     // the address byte alone, and the pointer's high byte alone, leave the pointer
-    start_cond();
+    u_ctrl.start_cond();
     begin
       bit ack;
-      send_byte({own_addr, 1'b0}, ack);
+      u_ctrl.send_byte({own_addr, 1'b0}, ack);
       if (!ack) fail("own address (write) not ACKed");
     end
-    stop_cond();
+    u_ctrl.stop_cond();
     ptr_hi_only_txn();
     read_txn(4);
     settle("basic pointer kept");
@@ -636,9 +457,11 @@ module tb_i2c;
       logic [6:0] strap;
       strap = own_addr;
       own_addr = '0;
+      u_ctrl.addr = '0;
       other_txn(7'h00, 0, 2);
       other_txn(7'h00, 1, 1);
       own_addr = strap;
+      u_ctrl.addr = strap;
     end
     settle("general call, strap 0");
     write_txn(4 * rnd(64), data);
@@ -727,15 +550,14 @@ module tb_i2c;
   task automatic test_watchdog();
     logic [7:0] data[$];
     bit ack;
-    bit seen;
     int p;
     // SCL held low in the ACK slot of the pointer's high byte, SDA pulled by the target
     p = 4 * rnd(64);
-    start_cond();
-    send_byte({own_addr, 1'b0}, ack);
-    for (int i = 7; i >= 0; i--) bit_slot(p[8+i], 1'b1, CAT_ACK, seen);
+    u_ctrl.start_cond();
+    u_ctrl.send_byte({own_addr, 1'b0}, ack);
+    u_ctrl.send_bits(8'(p >> 8), 8);
     exp_err_q.push_back('{int'(ERR_I2C_TIMEOUT), bfm_ptr, 1'b1});
-    bit_slot(1'b1, 1'b0, CAT_ACK, seen, 1);
+    u_ctrl.hold_low_in_slot(1);
     wdog_from_cycle = cycle;
     #(100 * T_CLK);
     if (!sda_oe) fail("target does not ACK the pointer byte");
@@ -743,30 +565,29 @@ module tb_i2c;
     if (sda_oe) fail("watchdog did not release SDA");
     if (exp_err_q.size() != 0) fail("no I2C_TIMEOUT report with SCL held low");
     exp_err_q = {};
-    scl_ctl   = 1'b1;
-    #(T_HIGH);
-    stop_cond();
+    u_ctrl.scl_release();
+    u_ctrl.stop_cond();
     settle("watchdog, SCL low");
     // SCL held high after two data bytes: time-out, no partial-word report at the STOP
     p = 4 * rnd(60);
     random_data(data, 2);
-    start_cond();
-    send_byte({own_addr, 1'b0}, ack);
-    send_byte(8'(p >> 8), ack);
-    send_byte(8'(p), ack);
-    send_byte(data[0], ack);
-    send_byte(data[1], ack);
+    u_ctrl.start_cond();
+    u_ctrl.send_byte({own_addr, 1'b0}, ack);
+    u_ctrl.send_byte(8'(p >> 8), ack);
+    u_ctrl.send_byte(8'(p), ack);
+    u_ctrl.send_byte(data[0], ack);
+    u_ctrl.send_byte(data[1], ack);
     // the last SCL edge was the rise of the ACK slot; the target still pulls SDA
     wdog_from_cycle = cycle - longint'(T_HIGH / T_CLK);
     bfm_ptr = p;
     exp_err_q.push_back('{int'(ERR_I2C_TIMEOUT), p, 1'b1});
-    wdog_window = 1;
+    u_ctrl.wdog_window = 1;
     #((WDOG_CYCLES + 2 * FILTER_SLACK) * T_CLK);
-    wdog_window = 0;
+    u_ctrl.wdog_window = 0;
     if (sda_oe) fail("watchdog did not release SDA");
     if (exp_err_q.size() != 0) fail("no I2C_TIMEOUT report with SCL held high");
     exp_err_q = {};
-    stop_cond();
+    u_ctrl.stop_cond();
     settle("watchdog, SCL high");
     wdog_from_cycle = -1;
     // the target works afterwards; the pointer is still p (the lost word was not written)
@@ -809,11 +630,14 @@ module tb_i2c;
     if (!$value$plusargs("txns=%d", num_txns)) num_txns = 60;
     rng_q = 64'h9E3779B97F4A7C15 * (longint'(seed) + 1);
     do own_addr = 7'(rnd(128)); while (own_addr == '0);
-    for (int c = 0; c < CAT_COUNT; c++) tvd_n[c] = 0;
+    u_ctrl.addr = own_addr;
+    u_ctrl.set_seed(seed);
+    u_ctrl.spike_pct = spike_pct;
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
+    u_ctrl.checks_on = 1;
     #(T_BUF);
 
     if (test_name == "all" || test_name == "basic") test_basic();
@@ -822,11 +646,11 @@ module tb_i2c;
     if (test_name == "all" || test_name == "partial") test_partial();
     if (test_name == "all" || test_name == "random") test_random();
     if (test_name == "all" || test_name == "spikes") begin
-      spike_pct = 100;
+      u_ctrl.spike_pct = 100;
       test_basic();
       test_partial();
       test_random();
-      spike_pct = 30;
+      u_ctrl.spike_pct = spike_pct;
     end
     if (test_name == "all" || test_name == "upset") test_upset();
     if (test_name == "all" || test_name == "watchdog") test_watchdog();
@@ -842,21 +666,20 @@ module tb_i2c;
     if (n_upsets == 0 && n_mismatch != 0) fail($sformatf("%0d mismatch cycles", n_mismatch));
     if (n_upsets != 0 && n_mismatch < n_upsets)
       fail($sformatf("%0d mismatch cycles for %0d upsets", n_mismatch, n_upsets));
-    if (n_scl_edges_seen != n_scl_edges_pin)
+    if (n_scl_edges_seen != u_ctrl.n_scl_edges)
       fail($sformatf(
-           "filter passed %0d SCL edges, the controller made %0d", n_scl_edges_seen, n_scl_edges_pin
+           "filter passed %0d SCL edges, the controller made %0d",
+           n_scl_edges_seen,
+           u_ctrl.n_scl_edges
            ));
+    errors += u_ctrl.errors;  // the controller's protocol and timing checks
 
-    $display(
-        "tb_i2c timing (ns, min/max over n): ACK %0.1f/%0.1f n=%0d, ACK byte 3 %0.1f/%0.1f n=%0d, read bit 7 of byte 0 %0.1f/%0.1f n=%0d, read bit %0.1f/%0.1f n=%0d, release %0.1f/%0.1f n=%0d; watchdog %0d..%0d cycles",
-        tvd_min[CAT_ACK], tvd_max[CAT_ACK], tvd_n[CAT_ACK], tvd_min[CAT_ACK_WORD],
-        tvd_max[CAT_ACK_WORD], tvd_n[CAT_ACK_WORD], tvd_min[CAT_RD_FIRST], tvd_max[CAT_RD_FIRST],
-        tvd_n[CAT_RD_FIRST], tvd_min[CAT_RD], tvd_max[CAT_RD], tvd_n[CAT_RD], tvd_min[CAT_RELEASE],
-        tvd_max[CAT_RELEASE], tvd_n[CAT_RELEASE], wdog_latency_min, wdog_latency_max);
+    $display("tb_i2c timing (ns, min/max over n): %s; watchdog %0d..%0d cycles",
+             u_ctrl.timing_report(), wdog_latency_min, wdog_latency_max);
     $display(
         "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d ignored=%0d requests=%0d spikes=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
         seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial,
-        n_ignored, n_reqs, n_spikes, n_upsets, n_mismatch, n_scl_edges_pin, errors,
+        n_ignored, n_reqs, u_ctrl.n_spikes, n_upsets, n_mismatch, u_ctrl.n_scl_edges, errors,
         (errors == 0) ? "PASS" : "FAIL");
     if (errors != 0) $fatal(1, "tb_i2c: %0d errors", errors);
     $finish;

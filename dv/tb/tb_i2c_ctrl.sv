@@ -1,0 +1,347 @@
+`timescale 1ns / 1ps
+// I2C controller BFM at the Fast-mode Plus limits (zero data hold, minimum setup, tLOW and tHIGH
+// at their minima, optional 50 ns spikes on both lines), shared by the unit and top-level benches.
+/* verilator lint_off ZERODLY */  // run-time delays; a spike offset may be 0, so #0 scheduling is wanted
+module tb_i2c_ctrl (
+    input  logic clk_i,     // core clock: only for the SCL hold before the last bit of a word
+    input  logic sda_oe_i,  // target pulls SDA
+    input  logic hold_i,    // keep SCL low at the hold point
+    output logic scl_o,     // SCL line
+    output logic sda_o,     // SDA line: wired AND of controller and target, spikes on top
+    output logic at_hold_o  // waiting at the hold point
+);
+  // ---------------------------------------------------------------- Fast-mode Plus limits, ns
+  localparam realtime T_LOW = 500.0;
+  localparam realtime T_HIGH = 260.0;
+  localparam realtime T_SU_DAT = 50.0;
+  localparam realtime T_SU_STA = 260.0;
+  localparam realtime T_HD_STA = 260.0;
+  localparam realtime T_SU_STO = 260.0;
+  localparam realtime T_BUF = 500.0;
+  localparam realtime T_VD_MAX = 450.0;  // tVD;DAT and tVD;ACK
+  localparam realtime T_SPIKE = 50.0;
+  localparam realtime T_CLK = 2.5;
+  localparam realtime T_EDGE_OFS = 0.5;  // a held SCL rises this long after a core clock edge
+  // spike windows inside a bit: low phase (after the zero-hold change, before the setup change)
+  // and high phase, each at least 100 ns from an edge
+  localparam realtime LOW_SPIKE_SCL = 150.0;
+  localparam realtime LOW_SPIKE_SDA = 250.0;
+  localparam realtime HIGH_SPIKE = 100.0;
+
+  // timing categories of the target's SDA changes (argument cat of bit_slot)
+  localparam int CAT_ACK = 0;  // ACK of an address, pointer or data byte 0..2
+  localparam int CAT_ACK_WORD = 1;  // ACK of byte 3: after the register-bus write
+  localparam int CAT_RD_FIRST = 2;  // bit 7 of byte 0 of a read word: after the register-bus read
+  localparam int CAT_RD = 3;  // other read bits
+  localparam int CAT_RELEASE = 4;  // release of SDA after a target slot
+  localparam int CAT_COUNT = 5;
+
+  // ---------------------------------------------------------------- settings (set by the bench)
+  logic [6:0] addr = 7'h52;  // target address of the transfers
+  int unsigned spike_pct = 0;  // chance of a spike in each spike window
+  bit jitter_on = 1;  // up to one core clock on top of each limit
+  bit hold_en = 0;  // hold point on the last bit of every written word
+  bit checks_on = 0;  // protocol checks on the target's SDA (off during reset)
+  bit wdog_window = 0;  // the target may release SDA while SCL is high (watchdog)
+
+  // ---------------------------------------------------------------- results
+  int errors = 0;
+  int n_spikes = 0;
+  int n_scl_edges = 0;  // SCL transitions of the controller, spikes excluded
+  int n_bytes = 0;
+  int n_hold_cycles = 0;  // core cycles SCL was held at the hold point
+  int cur_word_ptr = 0;  // pointer of the word being written
+  bit busy = 0;  // inside a transfer (START to STOP)
+  realtime tvd_max[CAT_COUNT];
+  realtime tvd_min[CAT_COUNT];
+  int tvd_n[CAT_COUNT];
+
+  logic scl_ctl = 1'b1;  // controller's open-drain outputs, 1 released
+  logic sda_ctl = 1'b1;
+  logic scl_spike = 1'b0;
+  logic sda_spike = 1'b0;
+  bit drive_allowed = 0;  // the target may pull SDA in the present slot
+  realtime oe_changed_at = 0;
+
+  assign scl_o = scl_ctl ^ scl_spike;
+  assign sda_o = (sda_ctl && !sda_oe_i) ^ sda_spike;
+
+  initial begin
+    at_hold_o = 1'b0;
+    for (int c = 0; c < CAT_COUNT; c++) tvd_n[c] = 0;
+  end
+
+  // ---------------------------------------------------------------- random numbers (xorshift64*)
+  longint unsigned rng_q = 64'h9E3779B97F4A7C15;
+
+  function automatic void set_seed(input int unsigned seed);
+    rng_q = 64'h9E3779B97F4A7C15 * (longint'(seed) + 1);
+  endfunction
+
+  function automatic int unsigned rnd(input int unsigned range);
+    rng_q ^= rng_q >> 12;
+    rng_q ^= rng_q << 25;
+    rng_q ^= rng_q >> 27;
+    return int'(((rng_q * 64'h2545F4914F6CDD1D) >> 32) % longint'(range));
+  endfunction
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR i2c controller t=%0t: %s", $time, msg);
+  endfunction
+
+  // ---------------------------------------------------------------- SDA monitor
+  always @(sda_oe_i) begin
+    oe_changed_at = $realtime;
+    if (checks_on && sda_oe_i && !drive_allowed) fail("target pulls SDA outside its slots");
+    if (checks_on && scl_ctl && !wdog_window) fail("target changes SDA while SCL is high");
+  end
+
+  always @(scl_ctl) if (checks_on) n_scl_edges++;
+
+  function automatic string timing_report();
+    return $sformatf(
+        "ACK %0.1f/%0.1f n=%0d, ACK byte 3 %0.1f/%0.1f n=%0d, read bit 7 of byte 0 %0.1f/%0.1f n=%0d, read bit %0.1f/%0.1f n=%0d, release %0.1f/%0.1f n=%0d",
+        tvd_min[CAT_ACK], tvd_max[CAT_ACK], tvd_n[CAT_ACK], tvd_min[CAT_ACK_WORD],
+        tvd_max[CAT_ACK_WORD], tvd_n[CAT_ACK_WORD], tvd_min[CAT_RD_FIRST], tvd_max[CAT_RD_FIRST],
+        tvd_n[CAT_RD_FIRST], tvd_min[CAT_RD], tvd_max[CAT_RD], tvd_n[CAT_RD], tvd_min[CAT_RELEASE],
+        tvd_max[CAT_RELEASE], tvd_n[CAT_RELEASE]);
+  endfunction
+
+  function automatic void note_tvd(input int cat, input realtime t);
+    if (tvd_n[cat] == 0 || t > tvd_max[cat]) tvd_max[cat] = t;
+    if (tvd_n[cat] == 0 || t < tvd_min[cat]) tvd_min[cat] = t;
+    tvd_n[cat]++;
+  endfunction
+
+  // ---------------------------------------------------------------- line primitives
+  task automatic spike(input bit on_sda);
+    realtime phase_ofs;
+    phase_ofs = real'(rnd(2500)) / 1000.0;  // start phase against the core clock
+    #(phase_ofs);
+    if (on_sda) sda_spike = 1'b1;
+    else scl_spike = 1'b1;
+    #(T_SPIKE);
+    sda_spike = 1'b0;
+    scl_spike = 1'b0;
+    n_spikes++;
+    #(T_CLK - phase_ofs);
+  endtask
+
+  // Up to one core clock on top of a limit, so the edges walk over the sampling phase.
+  function automatic realtime jitter();
+    return jitter_on ? real'(rnd(2500)) / 1000.0 : 0.0;
+  endfunction
+
+  function automatic bit spike_now();
+    return rnd(100) < spike_pct;
+  endfunction
+
+  // Stretch of the controller's own low time: SCL rises T_EDGE_OFS after the first core clock
+  // edge with hold_i low (the bench decides on its negedge, from at_hold_o).
+  task automatic hold_point();
+    at_hold_o = 1'b1;
+    @(posedge clk_i);
+    @(posedge clk_i);
+    while (hold_i) begin
+      n_hold_cycles++;
+      @(posedge clk_i);
+    end
+    #(T_EDGE_OFS);
+    at_hold_o = 1'b0;
+  endtask
+
+  // One SCL clock, entered and left with SCL high. The controller changes SDA at the fall (zero
+  // hold, to a random value) and sets the bit tSU;DAT before the rise. seen: SDA at the rise.
+  // hold_low: return with SCL low (watchdog); at_hold: the hold point before the rise.
+  task automatic bit_slot(input bit value, input bit ctl_drives, input int cat, output bit seen,
+                          input bit hold_low = 0, input bit at_hold = 0);
+    realtime t_fall;
+    bit oe_at_fall;
+    oe_at_fall = sda_oe_i;
+    scl_ctl = 1'b0;
+    t_fall = $realtime;
+    drive_allowed = !ctl_drives;
+    sda_ctl = ctl_drives ? 1'(rnd(2)) : 1'b1;
+    if (hold_low) return;
+    #(LOW_SPIKE_SCL);
+    if (spike_now()) spike(1'b0);
+    else #(T_SPIKE + T_CLK);
+    #(LOW_SPIKE_SDA - LOW_SPIKE_SCL - T_SPIKE - T_CLK);
+    if (spike_now()) spike(1'b1);
+    else #(T_SPIKE + T_CLK);
+    #(T_LOW - T_SU_DAT - LOW_SPIKE_SDA - T_SPIKE - T_CLK + jitter());
+    sda_ctl = ctl_drives ? value : 1'b1;
+    #(T_SU_DAT);
+    if (at_hold && hold_en) hold_point();
+    scl_ctl = 1'b1;
+    seen = sda_o;
+    if (checks_on) begin
+      if (ctl_drives) begin
+        if (sda_oe_i) fail("target pulls SDA in a controller bit");
+        if (oe_at_fall && oe_changed_at > t_fall) note_tvd(CAT_RELEASE, oe_changed_at - t_fall);
+      end else if (oe_changed_at > t_fall) begin
+        note_tvd(cat, oe_changed_at - t_fall);
+        if (oe_changed_at - t_fall > T_VD_MAX)
+          fail($sformatf("target data valid %0.1f ns after the SCL fall", oe_changed_at - t_fall));
+      end
+    end
+    #(HIGH_SPIKE);
+    if (spike_now()) spike(rnd(2) == 1);
+    else #(T_SPIKE + T_CLK);
+    #(T_HIGH - HIGH_SPIKE - T_SPIKE - T_CLK + jitter());
+    if (checks_on && sda_o != seen) fail("SDA changed while SCL was high");
+  endtask
+
+  task automatic start_cond();
+    busy = 1;
+    sda_ctl = 1'b0;
+    #(T_HD_STA + jitter());
+  endtask
+
+  // From SCL high after an ACK slot.
+  task automatic rstart_cond();
+    scl_ctl = 1'b0;
+    drive_allowed = 0;
+    sda_ctl = 1'b1;
+    #(T_LOW + jitter());
+    scl_ctl = 1'b1;
+    #(T_SU_STA + jitter());
+    sda_ctl = 1'b0;
+    #(T_HD_STA + jitter());
+  endtask
+
+  // STOP, then the bus-free time, with a spike on each line while idle.
+  task automatic stop_cond();
+    scl_ctl = 1'b0;
+    drive_allowed = 0;
+    sda_ctl = 1'b0;
+    #(T_LOW + jitter());
+    scl_ctl = 1'b1;
+    #(T_SU_STO + jitter());
+    sda_ctl = 1'b1;
+    busy = 0;
+    #(T_BUF / 4);
+    if (spike_now()) spike(1'b1);
+    else #(T_SPIKE + T_CLK);
+    if (spike_now()) spike(1'b0);
+    else #(T_SPIKE + T_CLK);
+    #(T_BUF * 3 / 4 - 2 * (T_SPIKE + T_CLK));
+  endtask
+
+  // Byte to the target; ack: the target pulled SDA in the ACK slot. word_end: byte 3 of a
+  // written word (its ACK follows the register-bus write; hold point before its last bit).
+  task automatic send_byte(input logic [7:0] b, output bit ack, input bit word_end = 0);
+    bit seen;
+    for (int i = 7; i >= 0; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen, 0, word_end && i == 0);
+    bit_slot(1'b1, 1'b0, word_end ? CAT_ACK_WORD : CAT_ACK, seen);
+    ack = !seen;
+    n_bytes++;
+  endtask
+
+  // The n most significant bits of a byte, no ACK slot.
+  task automatic send_bits(input logic [7:0] b, input int n);
+    bit seen;
+    for (int i = 7; i > 7 - n; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
+  endtask
+
+  // Byte from the target, then the controller's ACK (1) or NACK (0).
+  task automatic recv_byte(output logic [7:0] b, input bit ack, input bit first_of_word);
+    bit seen;
+    for (int i = 7; i >= 0; i--) begin
+      bit_slot(1'b1, 1'b0, (i == 7 && first_of_word) ? CAT_RD_FIRST : CAT_RD, seen);
+      b[i] = seen;
+    end
+    bit_slot(!ack, 1'b1, CAT_ACK, seen);
+    n_bytes++;
+  endtask
+
+  // SCL falls into the next slot and stays low (watchdog); target_slot: the target's slot.
+  task automatic hold_low_in_slot(input bit target_slot);
+    bit seen;
+    bit_slot(1'b1, !target_slot, CAT_ACK, seen, 1);
+  endtask
+
+  // Back from hold_low_in_slot: SCL high again for tHIGH.
+  task automatic scl_release();
+    scl_ctl = 1'b1;
+    #(T_HIGH);
+  endtask
+
+  // ---------------------------------------------------------------- transfers
+  // [addr W][ptr hi][ptr lo]; every byte must be ACKed.
+  task automatic address_ptr(input int ptr);
+    bit ack;
+    start_cond();
+    send_byte({addr, 1'b0}, ack);
+    if (!ack) fail($sformatf("own address %02h (write) not ACKed", addr));
+    send_byte(8'(ptr >> 8), ack);
+    if (!ack) fail("pointer high byte not ACKed");
+    send_byte(8'(ptr), ack);
+    if (!ack) fail("pointer low byte not ACKed");
+  endtask
+
+  // [addr W][ptr hi][ptr lo][data bytes], then STOP, or a repeated START when rstart (the caller
+  // continues with read_txn(n, 1)). acks: ACK of each data byte.
+  task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart,
+                           output bit acks[$]);
+    bit ack;
+    acks = {};
+    address_ptr(ptr);
+    for (int i = 0; i < data.size(); i++) begin
+      cur_word_ptr = (ptr + 4 * (i / 4)) & 32'hFFFF;
+      send_byte(data[i], ack, i % 4 == 3);
+      acks.push_back(ack);
+    end
+    if (rstart) rstart_cond();
+    else stop_cond();
+  endtask
+
+  // [addr R] and n bytes, the last one NACKed, then STOP. after_rstart: the START was the
+  // caller's repeated START.
+  task automatic read_txn(input int n, input bit after_rstart, output logic [7:0] data[$]);
+    bit ack;
+    logic [7:0] b;
+    data = {};
+    if (!after_rstart) start_cond();
+    send_byte({addr, 1'b1}, ack);
+    if (!ack) fail($sformatf("own address %02h (read) not ACKed", addr));
+    for (int i = 0; i < n; i++) begin
+      recv_byte(b, i != n - 1, i % 4 == 0);
+      data.push_back(b);
+    end
+    stop_cond();
+  endtask
+
+  // [addr W][ptr hi][ptr lo] and a repeated START: the caller reads next.
+  task automatic point_rstart(input int ptr);
+    address_ptr(ptr);
+    rstart_cond();
+  endtask
+
+  // [addr W][ptr hi] STOP: the pointer is loaded only with its low byte, so it stays.
+  task automatic ptr_hi_only_txn();
+    bit ack;
+    start_cond();
+    send_byte({addr, 1'b0}, ack);
+    if (!ack) fail($sformatf("own address %02h (write) not ACKed", addr));
+    send_byte(8'(rnd(256)), ack);
+    if (!ack) fail("pointer high byte not ACKed");
+    stop_cond();
+  endtask
+
+  // A transfer to another address: no ACK expected; n random bytes follow.
+  task automatic other_txn(input logic [6:0] other, input bit rd, input int n);
+    bit ack;
+    bit seen;
+    start_cond();
+    send_byte({other, rd}, ack);
+    if (ack) fail($sformatf("address %02h ACKed (own %02h)", other, addr));
+    drive_allowed = 0;
+    for (int i = 0; i < n; i++) begin
+      for (int j = 0; j < 9; j++) bit_slot(1'(rnd(2)), 1'b1, CAT_ACK, seen);
+    end
+    stop_cond();
+  endtask
+endmodule
+/* verilator lint_on ZERODLY */

@@ -1,0 +1,423 @@
+// Top-level tests through the I2C pins (slow control): register map, partial words, spikes,
+// configuration under traffic, the operators' context calls, the target's watchdog.
+
+// Register addresses (16 bits) and codes (8 bits) of the package are passed as int.
+/* verilator lint_off WIDTHEXPAND */
+localparam int I2C_WDOG_CYCLES = 1 << 20;
+localparam int I2C_WDOG_SLACK = 64;  // cycles: synchronizer, filter and registers
+
+int i2c_accesses = 16;  // i2c_config: +I2C_ACCESSES=n
+
+// Bring-up as for every test (banks by backdoor, lock), then the I2C path for every untimed access.
+task automatic i2c_start(input int profile);
+  start(profile, 2, FC_IDLE);
+  reg_path = PATH_I2C;
+endtask
+
+// ERR_CODE and ERR_STATUS after an I2C event the model does not know (partial word, time-out):
+// ERR_CODE {addr, code}, ERR_STATUS.I2C (and WDOG), every other bit, REG included ("not REG"),
+// against the model; then both cleared, so that the model and the DUT agree again.
+task automatic i2c_event_check(input int code, input int addr, input bit wdog, input string what);
+  int unsigned v;
+  int unsigned model_v;
+  int unsigned open_bits;
+  reg_read_unchecked(REG_ERR_CODE, v, model_v);
+  if (model_v != 0) fail($sformatf("%s: the model's ERR_CODE is %08h, not 0", what, model_v));
+  if (v != {16'(addr), 8'h00, 8'(code)})
+    fail($sformatf("%s: ERR_CODE %08h, expected %04h at [31:16] and %02h", what, v, addr, code));
+  reg_read_unchecked(REG_ERR_STATUS, v, model_v);
+  open_bits = (32'h1 << ERRS_I2C) | (wdog ? 32'h1 << ERRS_WDOG : 0);
+  if (!v[ERRS_I2C]) fail($sformatf("%s: ERR_STATUS %02h without I2C", what, v));
+  if (wdog && !v[ERRS_WDOG]) fail($sformatf("%s: ERR_STATUS %02h without WDOG", what, v));
+  if ((v & ~open_bits) != (model_v & ~open_bits))
+    fail($sformatf("%s: ERR_STATUS %02h, the model %02h besides I2C and WDOG", what, v, model_v));
+  $display("FIGURE %s: ERR_CODE %04h/%02h, ERR_STATUS %02h (model without the I2C event %02h)",
+           what, addr, code, v, model_v);
+  reg_write(REG_ERR_CODE, 0, 0);
+  reg_write(REG_ERR_STATUS, open_bits, 0);
+endtask
+
+// ---------------------------------------------------------------- register map
+// Every register of the map once through the pins, arrays at their ends; blocks by
+// auto-increment (about 480 bytes on the pins). Expected values and codes from the model.
+task automatic test_i2c_regs();
+  int unsigned v;
+  int unsigned blk[$];
+  int unsigned wr[$];
+  int x;
+  // reset values, ID to MOD_STATE in one read
+  reg_read_block(REG_ID, 10, blk, 0);
+  if (blk[0] != ID_VALUE) fail($sformatf("ID reads %08h through I2C", blk[0]));
+  if (blk[1] != (NUM_MODULES | (NUM_LANES << 8) | (LINK_BITS << 16)))
+    fail($sformatf("BUILD reads %08h through I2C", blk[1]));
+  if (blk[8] != 1) fail($sformatf("FC_STATUS reads %08h after the lock", blk[8]));
+  // CTRL .. TRAIN_LEN with every reserved bit set, read back
+  wr = {32'hFFFF_FFFF, 32'hFFFF_F000 | 32'(lcg_range(rng, 20, 3564)),
+        32'hFFFF_F000 | 32'(lcg_range(rng, 0, 19)), 32'hFFFF_FF00 | 32'(lcg_range(rng, 0, 31))};
+  reg_write_block(REG_CTRL, wr, 0);
+  reg_read_block(REG_CTRL, 4, blk, 0);
+  if (blk[0] != 1) fail($sformatf("CTRL reads %08h", blk[0]));
+  // read-only ID and BUILD: both NACKed, the first captured in ERR_CODE; RC clear
+  reg_write_block(REG_ID, {32'h1234, 32'h0}, ERR_READ_ONLY);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {REG_ID, 8'h00, ERR_READ_ONLY}) fail($sformatf("ERR_CODE %08h after the ID write", v));
+  reg_write(REG_WDOG_LAST, 0, ERR_READ_ONLY);
+  reg_write(REG_ERR_CODE, 32'hFFFF_FFFF, 0);
+  // reserved and unaligned: writes NACKed (first capture 0x0028), reads 0 recorded
+  reg_write(16'h0028, 0, ERR_RESERVED_ADDR);
+  reg_write(16'h0009, 0, ERR_RESERVED_ADDR);
+  reg_read_block(16'h0030, 2, blk, ERR_READ_RESERVED);
+  if (blk[0] != 0 || blk[1] != 0) fail($sformatf("reserved reads %08h %08h", blk[0], blk[1]));
+  reg_read_block(REG_ERR_STATUS, 2, blk, 0);  // ERR_STATUS, ERR_CODE
+  if (!blk[0][ERRS_REG]) fail($sformatf("ERR_STATUS %02h without REG after refusals", blk[0]));
+  if (blk[1] != {16'h0028, 8'h00, ERR_RESERVED_ADDR})
+    fail($sformatf("ERR_CODE %08h after a reserved write", blk[1]));
+  // ERR_STATUS W1C, ERR_CODE RC; a reserved read captured next
+  reg_write_block(REG_ERR_STATUS, {32'h1 << ERRS_REG, 32'h0}, 0);
+  reg_read(16'h0042, v, ERR_READ_RESERVED);  // unaligned pointer
+  reg_read_block(REG_ERR_STATUS, 2, blk, 0);
+  if (blk[1] != {16'h0042, 8'h00, ERR_READ_RESERVED})
+    fail($sformatf("ERR_CODE %08h after an unaligned read", blk[1]));
+  reg_write(REG_ERR_CODE, 0, 0);
+  // TEST_PATTERN at its end, ALIGN_DELAY of every module (all quarantined), SHIFT_IN, CAL ends
+  wr = {lcg_next(rng), lcg_next(rng), 32'hFFFF_FFFF};
+  reg_write_block(REG_TEST_PATTERN + 4 * (TEST_PATTERN_REGS - 3), wr, 0);
+  reg_read_block(REG_TEST_PATTERN + 4 * (TEST_PATTERN_REGS - 3), 3, blk, 0);
+  if (blk[2] != 32'h07FF_FFFF) fail($sformatf("TEST_PATTERN[15] reads %08h", blk[2]));
+  wr = {};
+  for (int m = 0; m < NUM_MODULES; m++) wr.push_back(32'hFFFF_FFF0 | 32'(lcg_range(rng, 0, 15)));
+  reg_write_block(REG_ALIGN_DELAY, wr, 0);
+  for (int m = 0; m < NUM_MODULES; m++) align_delay[m] = int'(wr[m] & 15);
+  reg_read_block(REG_ALIGN_DELAY, NUM_MODULES, blk, 0);
+  x = REG_SHIFT_IN + 4 * (NUM_MODULES - 1);
+  reg_write(x, 32'hFFFF_FFF2, 0);
+  reg_read(x, v, 0);
+  if (v != 2) fail($sformatf("SHIFT_IN[%0d] reads %08h", NUM_MODULES - 1, v));
+  reg_write(REG_CAL, 32'hFFFF_FFFF, 0);
+  reg_read(REG_CAL, v, 0);
+  if (v != 32'h03FF_03FF) fail($sformatf("CAL[0][0] reads %08h", v));
+  x = REG_CAL + 256 * (NUM_MODULES - 1) + 4 * (NUM_CELLS - 1);
+  reg_write_block(x, {32'h01FF_0002, 32'h0}, -1);  // the cell, then cell 48: RESERVED_ADDR
+  reg_read(x, v, 0);
+  // ALIGN_DELAY of an active module: NACK, ALIGN_ACTIVE with its address
+  set_state(ALL_MODULES & ~1, '0);
+  run_xings(2);
+  reg_write(REG_ALIGN_DELAY, 5, ERR_ALIGN_ACTIVE);
+  reg_read_block(REG_ERR_CODE, 3, blk, 0);  // ERR_CODE, FC_STATUS, MOD_STATE
+  if (blk[0] != {REG_CAL + 256 * (NUM_MODULES - 1) + 4 * NUM_CELLS, 8'h00, ERR_RESERVED_ADDR})
+    fail($sformatf("ERR_CODE %08h: the CAL cell 48 refusal not kept", blk[0]));
+  if (blk[2] != (32'(st_quar) | (32'(st_sel) << 16))) fail($sformatf("MOD_STATE %08h", blk[2]));
+  reg_write(REG_ERR_CODE, 0, 0);
+  // context registers in IDLE: writes NACKed with their codes, reads
+  reg_write(REG_CTX_CMD, 0, ERR_CMD_REFUSED);
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {REG_CTX_CMD, 8'h00, ERR_CMD_REFUSED}) fail($sformatf("ERR_CODE %08h after CTX_CMD 0", v));
+  reg_write(REG_STAGE_CRC, 0, ERR_STAGE_CLOSED);
+  reg_write(REG_STAGE_WIN + 4 * (CTX_IMAGE_WORDS - 1), 0, ERR_STAGE_CLOSED);
+  reg_write(REG_CTX_WIN + 1024 * (NUM_MODULES - 1) + 4 * (CTX_IMAGE_WORDS - 1), 0, ERR_BANK_ACTIVE);
+  reg_read_block(REG_CTX_CMD, 3, blk, 0);  // CTX_CMD reads 0, CTX_STATUS, STAGE_CRC
+  if (blk[0] != 0) fail($sformatf("CTX_CMD reads %08h", blk[0]));
+  reg_read(REG_CTX_WIN + 1024 * (NUM_MODULES - 1) + 4 * (CTX_IMAGE_WORDS - 1), v, 0);
+  reg_read(REG_STAGE_WIN, v, 0);
+  // counters, then an RC clear of a real count
+  fc_sched[xing+2] = 8'h00;  // two invalid codes
+  fc_sched[xing+4] = 8'hFF;
+  reg_read_block(REG_FRAME_ERR_CNT, NUM_MODULES, blk, 0);
+  reg_read_block(REG_CORR_CNT, NUM_MODULES + 1, blk, 0);
+  reg_read_block(REG_UNCORR_CNT, NUM_MODULES + 1, blk, 0);
+  reg_read_block(REG_FC_CODE_ERR_CNT, 6, blk, 0);
+  if (blk[0] != 2) fail($sformatf("FC_CODE_ERR_CNT %0d after two invalid codes", blk[0]));
+  reg_write(REG_FC_CODE_ERR_CNT, 32'hFFFF_FFFF, 0);
+  reg_read(REG_FC_CODE_ERR_CNT, v, 0);
+  if (v != 0) fail($sformatf("FC_CODE_ERR_CNT %0d after a clear", v));
+  reg_write(REG_ERR_STATUS, 32'hFF, 0);
+  reg_read(REG_ERR_STATUS, v, 0);
+  tick();
+  if (alarm !== (v[ERR_STATUS_BITS-1:0] != 0))
+    fail($sformatf("alarm_o %b with ERR_STATUS %02h", alarm, v));
+endtask
+
+// ---------------------------------------------------------------- partial words
+// Review finding 7: a transfer ending inside a word writes nothing and records PARTIAL_RSTART or
+// PARTIAL_STOP with the word's address; the pointer stays at the word.
+task automatic test_i2c_partial();
+  int unsigned old_v;
+  int unsigned v;
+  int ptr;
+  int m;
+  int unsigned blk[$];
+  reg_op ops[$];
+  reg_op rd[$];
+  // two bytes of a TEST_PATTERN word, repeated START, read: the word, unchanged
+  ptr = REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 1);
+  reg_write(ptr, lcg_next(rng), 0);
+  reg_read(ptr, old_v, 0);
+  i2c_raw_begin();
+  ops = {};
+  rd = {i2c_op(0, ptr, 0, 0)};
+  i2c_write_words(ptr, ops, 2, 1);
+  i2c_read_words(ptr, rd, 1);
+  i2c_raw_end();
+  if (rd[0].rsp_rdata != old_v)
+    fail($sformatf("read after a partial word at %04h: %08h, expected %08h", ptr, rd[0].rsp_rdata,
+                   old_v));
+  i2c_event_check(ERR_PARTIAL_RSTART, ptr, 0, "i2c_partial two bytes, repeated START");
+  // two bytes of a CAL word, STOP
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  ptr = REG_CAL + 256 * m + 4 * lcg_range(rng, 0, NUM_CELLS - 1);
+  i2c_raw_begin();
+  i2c_write_words(ptr, ops, 2, 0);
+  i2c_raw_end();
+  i2c_event_check(ERR_PARTIAL_STOP, ptr, 0, "i2c_partial two bytes, STOP");
+  reg_read(ptr, v, 0);  // the model: still the reset value
+  // a whole SHIFT_IN word, then one and three bytes of the next: the first written only
+  m = lcg_range(rng, 0, NUM_MODULES - 2);
+  ptr = REG_SHIFT_IN + 4 * m;
+  for (int n = 1; n <= 3; n += 2) begin
+    i2c_raw_begin();
+    ops = {i2c_op(1, ptr, 32'(lcg_range(rng, 0, 3)), 0)};
+    i2c_write_words(ptr, ops, n, 0);
+    i2c_raw_end();
+    i2c_event_check(ERR_PARTIAL_STOP, ptr + 4, 0, $sformatf("i2c_partial word and %0d bytes", n));
+  end
+  reg_read_block(ptr, 2, blk, 0);
+  // no refusal in between: a second partial word does not overwrite the first capture
+  ptr = REG_TEST_PATTERN;
+  i2c_raw_begin();
+  ops = {};
+  i2c_write_words(ptr, ops, 3, 0);
+  i2c_write_words(ptr + 4, ops, 1, 0);
+  i2c_raw_end();
+  i2c_event_check(ERR_PARTIAL_STOP, ptr, 0, "i2c_partial first of two");
+  reg_read_block(ptr, 2, blk, 0);
+endtask
+
+// ---------------------------------------------------------------- spikes, zero hold
+// Review finding 11: the controller at the Fm+ limits with zero data hold and a 50 ns spike in
+// every window on both lines, edges asynchronous to the core clock (no hold point), through a
+// configuration and a traffic run.
+task automatic test_i2c_spikes();
+  int unsigned wr[$];
+  int unsigned blk[$];
+  int m;
+  u_i2c_ctrl.spike_pct = 100;
+  u_i2c_ctrl.hold_en = 0;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.0, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.0;  // TEST and RESYNC, BCR alongside
+  set_state('0, '0);
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  wr = {};
+  for (int c = 0; c < 6; c++)
+    wr.push_back(32'(lcg_range(rng, 0, 7)) | (32'(lcg_range(rng, 448, 576)) << 16));
+  reg_write_block(REG_CAL + 256 * m + 4 * lcg_range(rng, 0, NUM_CELLS - 6), wr, 0);
+  reg_write(REG_SHIFT_IN + 4 * m, lcg_range(rng, 0, 2), 0);
+  wr = {};
+  for (int k = 0; k < 4; k++) wr.push_back(lcg_next(rng));
+  reg_write_block(REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 4), wr, 0);
+  reg_write(REG_CTRL, 1, 0);
+  reg_read_block(REG_CTRL, 4, blk, 0);
+  reg_read_block(REG_SHIFT_IN, NUM_MODULES, blk, 0);
+  run_xings(200);
+  $display("FIGURE i2c_spikes: %0d spikes on the lines", u_i2c_ctrl.n_spikes);
+  if (u_i2c_ctrl.n_spikes == 0) fail("no spikes driven");
+endtask
+
+// ---------------------------------------------------------------- configuration under traffic
+// Review finding 2 through the pins: random configuration writes and reads under traffic and
+// TEST commands, each placed by the model on the crossing of its bus request; ALIGN_DELAY to an
+// active module NACKed with ALIGN_ACTIVE.
+task automatic test_i2c_config(input int n_accesses);
+  int phase_hist[CYCLES_PER_XING];
+  int n_align;
+  reg_op op;
+  string hist;
+  op = null;
+  for (int p = 0; p < CYCLES_PER_XING; p++) phase_hist[p] = 0;
+  set_traffic(TR_MIX, 0.4, 0.01);
+  set_fc_rates(0.0, 0.08, 0.0, 0.0);
+  fc_p_link_reset = 0.0;
+  set_state(random_mask(25), '0);
+  n_align = 0;
+  for (int i = 0; i < n_accesses; i++) begin
+    repeat (lcg_range(rng, 0, 40)) tick();  // the request phase walks over the crossing
+    op = null;
+    if (i % 4 == 3) begin
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        if (!st_quar[m]) begin
+          op = reg_at(-1, 0, 1, REG_ALIGN_DELAY + 4 * m, lcg_range(rng, 0, 15), ERR_ALIGN_ACTIVE);
+          n_align++;
+          break;
+        end
+      end
+    end else begin
+      do random_config_write(-1); while (reg_q.size() == 0);  // it draws no access at times
+      op = reg_q[$];
+    end
+    if (op == null) continue;
+    reg_wait_done(op);
+    phase_hist[op.req_phase]++;
+    if (op.write && op.model_err == ERR_ALIGN_ACTIVE) begin
+      reg_write(REG_ERR_CODE, 0, 0);  // the next refusal is captured again
+    end
+  end
+  hist = "";
+  for (int p = 0; p < CYCLES_PER_XING; p++) hist = {hist, $sformatf(" %0d", phase_hist[p])};
+  $display("FIGURE i2c_config: %0d accesses through the pins (%0d ALIGN_DELAY to an active module), request phases 0..9:%s",
+           n_accesses, n_align, hist);
+endtask
+
+// ---------------------------------------------------------------- operators' calls
+// ctx_stage, ctx_commit at the orbit boundary, ctx_quarantine 3, ctx_clear 3 through the pins
+// with traffic and fast commands; the module-state backdoor only releases the modules at the start
+// (the commit FSM is IDLE). Context store operations: CTX_CMD = {[11:8] arg, [3:0] op}.
+task automatic i2c_poll_status(input int want_state, input int max_reads, output int unsigned v);
+  for (int i = 0; i < max_reads; i++) begin
+    reg_read(REG_CTX_STATUS, v, 0);
+    if (st_of(v) == want_state && !v[CTXS_CLEAR_BUSY]) return;
+  end
+  fail($sformatf("CTX_STATUS %08h after %0d reads, STATE %s expected", v, max_reads,
+                 state_name(want_state)));
+endtask
+
+// i2c_ops: ctx_stage and ctx_commit; i2c_ops_clear: ctx_quarantine and ctx_clear of a module
+// loaded by the context backdoor at bring-up (one run of all four exceeds the runner's time-out).
+task automatic test_i2c_ops(input bit clear_part);
+  int unsigned img[CTX_IMAGE_WORDS];
+  int unsigned wr[$];
+  int unsigned blk[$];
+  int unsigned v;
+  int m;
+  int sw;
+  int sw_m;
+  int quar_module;
+  reg_op op;
+  quar_module = 3 % NUM_MODULES;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.02, 0.05, 0.01, 0.01);
+  fc_p_link_reset = 0.1;
+  set_state('0, '0);
+  mod_state_by_model = 1;  // QUARANTINE and the SWAP change the module state
+  reg_write(REG_ORBIT_LEN, 24, 0);  // an orbit boundary every 24 crossings (BCRs add more)
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  if (clear_part) begin
+    i2c_ops_clear(quar_module);
+    return;
+  end
+  // ctx_stage m: STAGE, the 720-byte image to STAGE_WIN in one transfer, its CRC-32 to STAGE_CRC
+  reg_write(REG_CTX_CMD, ctx_word(CTX_OP_STAGE, m), 0);
+  i2c_poll_status(CS_LOADING, 3, v);
+  make_image(32'h3100, -1, img);
+  wr = {};
+  for (int w = 0; w < CTX_IMAGE_WORDS; w++) wr.push_back(img[w]);
+  reg_write_block(REG_STAGE_WIN, wr, 0);
+  reg_write(REG_STAGE_CRC, trl_model_image_crc(img), 0);
+  reg_read_block(REG_CTX_STATUS, 2, blk, 0);  // CTX_STATUS, STAGE_CRC
+  if (st_of(blk[0]) != CS_LOADING || !blk[0][CTXS_CRC_WRITTEN] ||
+      ((blk[0] >> CTXS_TARGET_LSB) & 15) != m)
+    fail($sformatf("CTX_STATUS %08h after STAGE %0d and STAGE_CRC", blk[0], m));
+  // ctx_commit m at-orbit: COMMIT, then CTX_STATUS polled until the result
+  op = reg_at(-1, 0, 1, REG_CTX_CMD, ctx_word(CTX_OP_COMMIT, m), 0);
+  reg_wait_done(op);
+  i2c_poll_status(CS_IDLE, 4, v);
+  sw = trl_model_last_swap(sw_m);
+  $display("FIGURE i2c_ops: COMMIT %0d requested (%0d, %0d), SWAP at aligned crossing %0d (module %0d), RESULT %02h read in crossing %0d",
+           m, op.req_xing, op.req_phase, sw, sw_m, result_of(v), xing);
+  if (result_of(v) != CTX_RESULT_COMMITTED || sw_m != m || sw < op.req_xing)
+    fail($sformatf("commit of module %0d: RESULT %02h, model SWAP of module %0d at %0d", m,
+                   result_of(v), sw_m, sw));
+  reg_read_block(REG_CTX_WIN + 1024 * m, 2, blk, 0);  // own bank holds the image
+  reg_read(REG_CTX_WIN + 1024 * m + 4 * (CTX_IMAGE_WORDS - 1), v, 0);
+endtask
+
+task automatic i2c_ops_clear(input int quar_module);
+  int unsigned blk[$];
+  int unsigned v;
+  // ctx_quarantine 3: header-only Q packets from its step on (the scoreboard checks every frame)
+  reg_write(REG_CTX_CMD, ctx_word(CTX_OP_QUARANTINE, quar_module), 0);
+  reg_read(REG_MOD_STATE, v, 0);
+  if (!v[quar_module]) fail($sformatf("MOD_STATE %08h after QUARANTINE %0d", v, quar_module));
+  // ctx_clear 3: CLEAR_DONE, and every word of the bank reads 0 through CTX_WIN
+  reg_write(REG_CTX_CMD, ctx_word(CTX_OP_CLEAR, quar_module), 0);
+  i2c_poll_status(CS_IDLE, 3, v);
+  if (!v[CTXS_CLEAR_DONE] || ((v >> CTXS_CLEAR_BANK_LSB) & 15) != quar_module)
+    fail($sformatf("CTX_STATUS %08h after CLEAR %0d", v, quar_module));
+  reg_read_block(REG_CTX_WIN + 1024 * quar_module, CTX_IMAGE_WORDS, blk, 0);
+  foreach (blk[w]) if (blk[w] != 0) fail($sformatf("bank %0d word %0d reads %08h after CLEAR", quar_module, w, blk[w]));
+endtask
+
+// ---------------------------------------------------------------- target watchdog
+// SCL held low in the ACK slot of a data byte (the target pulls SDA) beyond 2^20 cycles: SDA
+// released, I2C_TIMEOUT with the word's address, WDOG_TRIP_CNT, WDOG_LAST 5, ERR_STATUS.WDOG and
+// .I2C; the word is not written and the next transfer works.
+task automatic test_i2c_wdog();
+  int unsigned old_v;
+  int unsigned v;
+  int unsigned model_v;
+  int ptr;
+  bit ack;
+  longint held_from;
+  longint released_at;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.0, 0.05, 0.0, 0.0);
+  set_state('0, '0);
+  ptr = REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 1);
+  reg_write(ptr, lcg_next(rng), 0);
+  reg_read(ptr, old_v, 0);
+  i2c_raw_begin();
+  u_i2c_ctrl.address_ptr(ptr);
+  u_i2c_ctrl.send_byte(8'(lcg_next(rng)), ack);
+  u_i2c_ctrl.send_bits(8'(lcg_next(rng)), 8);
+  u_i2c_ctrl.hold_low_in_slot(1);
+  held_from = cycle;  // the last SCL edge
+  repeat (200) tick();
+  if (i2c_sda_oe !== 1'b1) fail("the target does not ACK the held byte");
+  released_at = -1;
+  while (cycle < held_from + I2C_WDOG_CYCLES + 10 * I2C_WDOG_SLACK) begin
+    tick();
+    if (released_at < 0 && i2c_sda_oe === 1'b0) released_at = cycle;
+  end
+  $display("FIGURE i2c_wdog: SDA released %0d cycles after the last SCL edge (bound 2^20 = %0d)",
+           released_at - held_from, I2C_WDOG_CYCLES);
+  if (released_at < 0) fail("the watchdog did not release SDA");
+  else if (released_at - held_from < I2C_WDOG_CYCLES ||
+           released_at - held_from > I2C_WDOG_CYCLES + I2C_WDOG_SLACK)
+    fail($sformatf("SDA released %0d cycles after the last SCL edge", released_at - held_from));
+  u_i2c_ctrl.scl_release();
+  u_i2c_ctrl.stop_cond();
+  i2c_raw_end();
+  i2c_wdog_seen = 1;
+  i2c_event_check(ERR_I2C_TIMEOUT, ptr, 1, "i2c_wdog");
+  reg_read_unchecked(REG_WDOG_TRIP_CNT, v, model_v);
+  if (v != model_v + 1) fail($sformatf("WDOG_TRIP_CNT %0d, the model without the I2C trip %0d", v, model_v));
+  reg_read_unchecked(REG_WDOG_LAST, v, model_v);
+  if (v != 5) fail($sformatf("WDOG_LAST %0d after the I2C watchdog", v));
+  reg_write(REG_WDOG_TRIP_CNT, 0, 0);
+  // the held word was not written; the next transfers work
+  reg_read(ptr, v, 0);
+  if (v != old_v) fail($sformatf("word %04h reads %08h after the time-out, written %08h", ptr, v, old_v));
+  reg_write(ptr, ~old_v, 0);
+  reg_read(ptr, v, 0);
+endtask
+
+function automatic bit i2c_test_known(input string name);
+  return name == "i2c_regs" || name == "i2c_partial" || name == "i2c_spikes" ||
+      name == "i2c_config" || name == "i2c_ops" || name == "i2c_ops_clear" || name == "i2c_wdog";
+endfunction
+
+task automatic run_i2c_test(input string name);
+  void'($value$plusargs("I2C_ACCESSES=%d", i2c_accesses));
+  i2c_start((name == "i2c_ops" || name == "i2c_ops_clear") ? CTX_POSITIVE : -1);
+  case (name)
+    "i2c_regs": test_i2c_regs();
+    "i2c_partial": test_i2c_partial();
+    "i2c_spikes": test_i2c_spikes();
+    "i2c_config": test_i2c_config(i2c_accesses);
+    "i2c_ops": test_i2c_ops(0);
+    "i2c_ops_clear": test_i2c_ops(1);
+    "i2c_wdog": test_i2c_wdog();
+    default: ;
+  endcase
+  finish_test();
+endtask
+/* verilator lint_on WIDTHEXPAND */
