@@ -1,0 +1,5 @@
+trl_pkg.sv
+trl_tmr_reg.sv
+trl_ctx_commit.sv
+trl_formal_props.sv
+trl_formal_commit.sv
