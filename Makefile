@@ -9,7 +9,7 @@ LINT_WAIVERS := rtl/trl_lint.vlt
 all: ci
 # CI: the independent parts side by side, then the top-level runs (whose last line is the count).
 ci:
-	$(MAKE) -j4 lint elab model-test unit_pack unit_i2c tb-build
+	$(MAKE) -j4 lint elab model-test unit_pack unit_i2c formal tb-build
 	$(MAKE) tb-test
 
 # ---------------------------------------------------------------- lint
@@ -33,6 +33,9 @@ elab-%:
 include dv/tb/tb.mk
 include dv/unit/pack.mk
 include dv/unit/i2c.mk
+include dv/cov/cov.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 model-test:
 	@mkdir -p $(BUILD)/model

@@ -34,7 +34,9 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - Writes commit at the end of phase 9 and are in force by aligned crossing; ALIGN_DELAY
        only while the module is quarantined (ALIGN_ACTIVE otherwise).
      - ``small/config``, ``large/config`` (random writes under traffic placed on their crossing
-       by the model); ``small/regs`` (ALIGN_DELAY to an active module refused with its code)
+       by the model); ``small/regs`` (ALIGN_DELAY to an active module refused with its code);
+       ``small/i2c_config`` (the same through the I2C pins: writes under traffic, ALIGN_DELAY to
+       an active module NACKed with ALIGN_ACTIVE)
    * - 3
      - CLEAR while frames still read the bank (staging after COPY, module right after
        QUARANTINE).
@@ -71,7 +73,9 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - Partial word then repeated START is dropped silently.
      - minor
      - Partial-word codes at STOP and at repeated START.
-     - not yet built (I2C bus engine)
+     - ``small/i2c_partial`` (two bytes then repeated START, then STOP; 1..3 bytes after a
+       whole word: PARTIAL_RSTART / PARTIAL_STOP with the word's address, nothing written);
+       ``unit_i2c``; ``trl_i2c_checker`` (a_partial_report)
    * - 8
      - A watchdog on every state trips in LOADING or ARMED.
      - minor
@@ -96,8 +100,10 @@ reference model's self-test. "Not yet built" names the feature that will carry t
    * - 11
      - A zero-hold I2C controller fakes START or STOP; a 50 ns spike passes a 20-sample filter.
      - minor
-     - 22-sample filter, filtered SDA delayed behind SCL.
-     - not yet built (I2C bus engine)
+     - 24-sample filter (60 ns), filtered SDA 4 cycles behind SCL.
+     - ``small/i2c_spikes`` (zero-hold controller, 50 ns spikes on both lines under a
+       configuration and traffic run, every frame against the model); ``unit_i2c`` (controller
+       at the Fast-mode Plus limits, zero hold, spikes)
    * - 12
      - Fairness over modules with L > G cannot hold between n = 12 and n = 5.
      - minor

@@ -580,7 +580,9 @@ address                 name                acc.  fields                        
 ======================  ==================  ====  ==============================================  =================
 
 RO: write refused (ERR_READ_ONLY). W1C: write 1 to clear a bit. RC: any write clears. Counters
-are 16-bit, saturating, triplicated. An address not in the table, or marked *(not yet built)*,
+are 16-bit, saturating, triplicated. VOTER_MISMATCH_CNT counts the cycles in which a mismatch
+report reaches trl_health, 2 to 5 cycles after the upset depending on the unit: upsets in two
+units a few cycles apart may count once. An address not in the table, or marked *(not yet built)*,
 is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and records
 ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above are
 reserved. When several refusals apply, the lowest code is given.
@@ -597,9 +599,9 @@ code    name                   cause
 0x01    RESERVED_ADDR          write to a reserved address
 0x02    READ_ONLY              write to a read-only register
 0x03    ALIGN_ACTIVE           ALIGN_DELAY write to a module not quarantined, or with a commit to it in CHECKING or ARMED
-0x04    WRITE_BUSY             a second write requested in the same crossing
-0x05    PARTIAL_STOP           partial word at STOP (ERR_STATUS.I2C)
-0x06    PARTIAL_RSTART         partial word at repeated START (ERR_STATUS.I2C)
+0x04    WRITE_BUSY             a write requested while an earlier accepted write has not committed
+0x05    PARTIAL_STOP           partial word at STOP (ERR_STATUS.I2C, not REG)
+0x06    PARTIAL_RSTART         partial word at repeated START (ERR_STATUS.I2C, not REG)
 0x07    BANK_ACTIVE            write to an own (active) context bank
 0x08    STAGE_CLOSED           staging word or STAGE_CRC write outside LOADING or while a clear is busy
 0x09    CMD_REFUSED            CTX_CMD not allowed in the present state
@@ -612,12 +614,15 @@ code    name                   cause
 0x15    ABORT_UNCORR           armed commit aborted: uncorrectable staging word
 0x16    POISON_SWAPPED         uncorrectable staging word after SWAP: target quarantined
 0x20    WATCHDOG               an FSM watchdog tripped (WDOG_LAST has its id)
-0x21    I2C_TIMEOUT            I2C transfer held beyond its bound (ERR_STATUS.I2C, WDOG)
+0x21    I2C_TIMEOUT            I2C transfer held beyond its bound (ERR_STATUS.I2C and WDOG, not REG)
 ======  =====================  ===========================================================
 
 ERR_STATUS bits: [0] REG refusal, [1] FC invalid or off-phase command, [2] FRAME missing beat,
 [3] VOTER mismatch, [4] UNCORR, [5] COMMIT, [6] WDOG, [7] I2C partial word or time-out.
-``alarm_o`` is their OR. Events before the post-reset clear is done raise nothing.
+``alarm_o`` is their OR. Events before the post-reset clear is done raise nothing. When
+ERR_CODE is 0 and several errors arrive in one cycle, it takes the first of: register-bus
+refusal, refused context read, I2C target report, commit or watchdog code; the others set only
+their ERR_STATUS bits.
 
 Slow control
 ------------
@@ -637,7 +642,18 @@ controller cannot fake START or STOP. No clock stretching.
 * A transfer ending inside a word leaves the pointer at that word: 1..3 bytes of a write at STOP
   record PARTIAL_STOP, at a repeated START PARTIAL_RSTART, with the word's address, and nothing
   is written. An unaligned pointer addresses reserved words.
-* Watchdog (id 5): 2^20 cycles without an SCL edge inside a transfer to this target release SDA,
+* Timing at the pins: a write's register-bus request follows by 25..26 cycles the SCL fall that
+  ends bit 0 of byte 3 (the start of its ACK slot); a read's, the SCL fall that ends the ACK
+  slot before the word's byte 0. The answer drives SDA 2 cycles after ``rsp_valid``. A word is
+  read when its byte 0 is due, so a controller that ACKs its last byte before STOP (instead of
+  NACK) has caused one more read.
+* A context write (CTX_CMD, STAGE_CRC, STAGE_WIN, ALIGN_DELAY) whose request falls on phase 0 of
+  a step's crossing may get either answer (Context store operations); the answer given is final.
+* The shift register, held bytes and read snapshot are single copies with a parity bit per
+  byte: a parity failure at byte 3 NACKs the word with no request and no code; at the pointer's
+  low byte the rest of the transfer is NACKed. Either is counted in VOTER_MISMATCH_CNT.
+* Watchdog (id 5): 2^20 cycles without an SCL edge inside a transfer to this target (from the
+  ACK of a matching address to STOP or the next START) release SDA,
   return the target to idle and record I2C_TIMEOUT with the word's address (WDOG_TRIP_CNT,
   WDOG_LAST 5, ERR_STATUS.WDOG and I2C).
 
@@ -676,6 +692,15 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   [w m + w - 1 : w m]), ``u_i2c.u_regfile.u_ctrl.u_reg``,
   ``u_i2c.u_regfile.u_orbit_len.u_reg``, ``u_i2c.u_regfile.g_module[m].g_cell[c].u_cal.u_reg``,
   ``u_health.g_cnt[i].u_cnt``, all under ``trl_top``; flip one bit of one copy;
+* the rest of the slow-control and health state, for upset tests (``copy_q[0..2]`` each):
+  under ``trl_top.u_i2c.u_regfile`` ``u_was_locked``, ``u_err_code``, ``u_pend``,
+  ``u_cmd_commit``, ``u_ctx_rd``, ``u_stage_valid``, ``u_bcr_value.u_reg``,
+  ``u_train_len.u_reg``, ``g_test_pattern[k].u_reg.u_reg``, ``g_module[m].u_align_delay.u_reg``,
+  ``g_module[m].u_shift_in.u_reg``; under ``trl_top.u_i2c.u_target`` ``u_ctl``, ``u_wdog``,
+  ``u_err``, ``u_scl.u_filt``, ``u_sda.u_filt``; under ``trl_top.u_health`` ``u_async``,
+  ``u_wdog_last``, ``u_err_status``, ``g_cnt[i].u_cnt`` for i = 0..3N+6 (one per counter of the register
+  map); the clear FSM ``trl_top.u_ctx.u_clear``: ``u_state``,
+  ``u_job``, ``u_report``, ``u_row``, ``u_wdog``;
 * watchdog forcing (write two copies): ``u_fc.u_train_left`` (training crossings left),
   ``u_fc.u_phase`` (10..15 is outside the phase range); a forced phase restarts the crossing, so
   phase-based hand-overs in flight break: such a test resets afterwards;

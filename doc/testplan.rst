@@ -21,13 +21,37 @@ input BFM           beat b on phase b; random data on phases 8, 9 and on beats w
                     random inputs before the lock
 fast commands       one strobe per crossing on phase 0 (scheduled or drawn), missing strobes,
                     invalid codes, extra strobes on phases 1..9
-register bus        backdoor on ``u_i2c.reg_bus``: one request cycle, response within 4 cycles
-                    (16 for context reads) checked against the model (ok, code); read data
-                    compared 13 cycles after the request on the bits ``trl_model_read_care``
-                    fixes; a CTX_CMD, STAGE_CRC, STAGE_WIN or ALIGN_DELAY write waits while
-                    ``trl_model_write_settled`` says its answer is open; one write per commit:
-                    after a write on phase 9 of crossing j the next waits for crossing j + 2,
-                    except where a test asks for WRITE_BUSY
+I2C controller      ``tb_i2c_ctrl`` (shared with ``unit_i2c``) on ``i2c_scl_i``, ``i2c_sda_i``,
+                    ``i2c_sda_oe_o``: open drain, SDA the wired AND with the target; tLOW 500,
+                    tHIGH 260, tSU;DAT 50, tHD;STA, tSU;STA, tSU;STO 260, tBUF 500 ns, each plus
+                    0..2.5 ns; zero data hold (SDA changes to a random value at the SCL fall);
+                    50 ns spikes on both lines in a share of the windows the test sets; START,
+                    repeated START, STOP, bytes with ACK, auto-increment blocks, partial words,
+                    held SCL. Checks: the target pulls SDA only in its slots and never changes
+                    it while SCL is high, data valid within 450 ns, SDA released outside a
+                    transfer. ``i2c_addr_i`` strapped to an address drawn per seed (0x08..0x77)
+register path       per test (table below). I2C: an untimed ``reg_write`` / ``reg_read`` is one
+                    transfer on the pins ([W ptr][4 bytes], [W ptr] rSTART [R][4 bytes]),
+                    blocks one transfer with auto-increment. Backdoor: ``u_i2c.reg_bus.req_*``
+                    forced only while a backdoor access is in flight, released otherwise, so
+                    the bus engine drives the bus; accesses timed to (crossing, phase) always
+                    take it
+bus monitor         passive on ``u_i2c.reg_bus`` while released: each request to the model on
+                    its cycle (``trl_model_reg_write`` / ``trl_model_reg_read``) and checked to
+                    be the word sent on the pins; no request without a word; response within 4
+                    cycles (16 for context reads) against the model (ok, code), read data 13
+                    cycles later under ``trl_model_read_care``. On the pins: ACK of every byte
+                    3 against the model's answer, bytes 0..2 ACKed, read words equal to the bus
+                    response and to the model under ``trl_model_read_care``
+settle rule         a CTX_CMD, STAGE_CRC, STAGE_WIN or ALIGN_DELAY write waits while
+                    ``trl_model_write_settled`` says its answer is open: on the backdoor the
+                    request is held back; on the pins the controller stretches its own SCL low
+                    time before the last bit of the word (tLOW is a minimum) until the request,
+                    by the measured pin-to-bus latency, lands on phases 3..6 (the open cycles
+                    are phase 0 of a step's crossing); the monitor still checks
+                    ``trl_model_write_settled`` at the request. One write per commit on the
+                    backdoor: after a write on phase 9 of crossing j the next waits for crossing
+                    j + 2, except where a test asks for WRITE_BUSY
 context backdoor    39-bit codewords (model SECDED encoder) into every word of a bank; the model
                     gets the same data words; a flip lands in the cycle driven last and the
                     model is told that cycle (``trl_model_bank_flip_at``)
@@ -43,8 +67,9 @@ lane monitor        words of crossing c rebuilt in frame order (word p L + l on 
                     and no sof before
 scoreboard          every frame of crossing t + 6 against ``trl_model_frame(t)``; a mismatch
                     prints test, seed, crossing and the packets decoded both ways; stop after 4
-end of test         3 quiet crossings, read of every defined register against the model,
-                    ``alarm_o`` against ERR_STATUS, drain, ``RESULT PASS|FAIL``
+end of test         3 quiet crossings, read of every defined register against the model (bus
+                    backdoor on every path), ``alarm_o`` against ERR_STATUS, drain, ``RESULT
+                    PASS|FAIL``
 assertions          RTL assertions off from time 0 until the first reset has been held
                     (``+ASSERT_FROM_START`` keeps them on)
 ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access copies itself:
@@ -69,17 +94,36 @@ ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access 
                     copy: a SWAP written into all three copies in ARMED, a forced view word,
                     a forced commit code 0x13 and a forced accept of a refused STAGE each
                     fire their assertion
+i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): decodes the
+                    pins by the Slow control rules (two-flop synchronizer, level after 24
+                    equal samples, SDA 4 cycles behind SCL; START, repeated START, STOP;
+                    7-bit address; pointer, 32-bit little-endian words) and compares the
+                    DUT's outputs 2 cycles late: every byte 3 of our write gives exactly one
+                    write request at the pointer with {d3, d2, d1, d0}, answered before its
+                    ACK slot is sampled, ACK equal to rsp_ok (no silently dropped write); no
+                    request outside a byte 3 or a read word; every refusal with a nonzero
+                    code, at the top the codes the address alone gives; PARTIAL_STOP /
+                    PARTIAL_RSTART with the word's address after 1..3 bytes; each read word
+                    snapshot by one read at the pointer, its bits on SDA equal to rsp_rdata;
+                    pointer + 4 per word; SDA pulled only in our slots and never changed
+                    while SCL is high; I2C_TIMEOUT and wdog_trip 2^20 +- 8 cycles after the
+                    last SCL edge; a cover per property. Self-check on a scratch copy (unit
+                    bench, seed 1): a dropped byte-3 write request fires a_wr_ack_after_rsp,
+                    a refused write answered ACK a_wr_ack_rsp, PARTIAL_STOP reported as
+                    PARTIAL_RSTART a_partial_report
+formal props        ``trl_formal_props`` (bound): the formal proofs' commit and packer
+                    properties as concurrent SVA in every simulation
 cover               per frame, from the model: commit state x state of the target's frame
                     (quarantined, own bank, staging) x fast-command class x clear busy x
                     training, 504 bins in plain arrays; every test prints ``COVER ctx
                     cross hits/total`` with the marginals, the runner shows it
 ==================  ========================================================================
 
-The backdoors are the Test access names of the specification; every test uses the register-bus,
-context and module-state backdoors; the context store tests use the register bus for every
-operation and name the other backdoors they use (module release at the start, staging filled by
-backdoor where a test repeats commits, flips, forced states). The block has no backpressure by design; saturation is
-covered instead.
+The backdoors are the Test access names of the specification; every test uses the context and
+module-state backdoors and the register path of the table "Register path per test"; the context
+store tests use the register bus for every operation and name the other backdoors they use
+(module release at the start, staging filled by backdoor where a test repeats commits, flips,
+forced states). The block has no backpressure by design; saturation is covered instead.
 
 Generator rules
 ===============
@@ -282,11 +326,102 @@ cover_ctx           both   random commands (some refused), staging by backdoor, 
                            commands with LINK_RESET, flips, releases while IDLE: the COVER cross
 ==================  =====  ======================================================================
 
+I2C tests
+=========
+
+Through the I2C controller on the pins (one byte is about 6.9 us, 2,760 cycles: a single-word
+write about 2,000 crossings), against the model; the bus backdoor only for the end-of-test sweep.
+Registers the model does not update for I2C events (ERR_CODE capture of 0x05, 0x06, 0x21,
+ERR_STATUS.I2C, WDOG_TRIP_CNT and WDOG_LAST of the I2C watchdog) are read without the model
+compare, checked against the specification (ERR_STATUS.REG not set by them) and cleared
+(WDOG_LAST checked as 5 in the sweep).
+
+=============  =====  ============================================================================
+test           build  covers
+=============  =====  ============================================================================
+i2c_regs       small  every register of the map once through the pins, arrays at their first and
+                      last entries, blocks by auto-increment: reset values ID .. MOD_STATE in one
+                      read; CTRL .. TRAIN_LEN with reserved bits set, read back; RO writes NACKed
+                      (READ_ONLY, first capture in ERR_CODE, RC clear); reserved, unaligned,
+                      CAL cell 48 and CORR_CNT[N+1] writes NACKed (RESERVED_ADDR), reserved and
+                      unaligned reads 0 (READ_RESERVED); ERR_STATUS W1C and ``alarm_o``;
+                      TEST_PATTERN, ALIGN_DELAY, SHIFT_IN, CAL blocks read back; ALIGN_DELAY to an
+                      active module NACKed with ALIGN_ACTIVE and its address; CTX_CMD op 0,
+                      STAGE_CRC, STAGE_WIN, CTX_WIN writes NACKed, CTX_CMD reads 0, CTX_WIN and
+                      STAGE_WIN reads; every counter read, FC_CODE_ERR_CNT after two invalid
+                      codes and its RC clear
+i2c_partial    small  review finding 7: two bytes of a word then a repeated START and a read (the
+                      word unchanged, PARTIAL_RSTART at its address), two bytes then STOP
+                      (PARTIAL_STOP), a whole word and 1 or 3 bytes (the first word written,
+                      PARTIAL_STOP at the next address), two partial words (the first captured);
+                      no register-bus request for a partial word
+i2c_spikes     small  review finding 11: zero-hold controller, a 50 ns spike in every window on
+                      both lines, edges asynchronous to the core clock: CAL, SHIFT_IN,
+                      TEST_PATTERN, CTRL writes and reads under traffic with TEST, RESYNC and BCR
+                      commands; every frame against the model
+i2c_config     small  review finding 2 through the pins: random CAL, SHIFT_IN, TEST_PATTERN, CTRL
+                      writes and reads under traffic and TEST commands, each placed by the model
+                      on the cycle of its bus request (random gaps walk the request phase; the
+                      phases are printed); ALIGN_DELAY to an active module NACKed (ALIGN_ACTIVE)
+i2c_ops        small  the operators' calls with traffic and random fast commands: STAGE m, the
+                      720-byte image to STAGE_WIN in one transfer, its CRC-32 to STAGE_CRC;
+                      COMMIT m, CTX_STATUS polled through the pins until IDLE, RESULT COMMITTED,
+                      SWAP of m (model); own bank read back at its ends
+i2c_ops_clear  small  the rest of the calls (one run of all would pass the runner's 900 s
+                      limit), on the banks loaded at bring-up: QUARANTINE 3 (Q packets
+                      from its step, every frame against the model); CLEAR 3: CLEAR_DONE with
+                      CLEAR_BANK 3, every word of bank 3 read back as 0 through CTX_WIN in one
+                      transfer (that CLEAR_DONE comes only after the last row is the bound
+                      context checker's property: a read on the pins takes about 800 crossings)
+i2c_wdog       small  SCL held low in the ACK slot of a data byte (the target pulls SDA) for
+                      2^20 cycles and more: SDA released within the bound plus 64 cycles,
+                      I2C_TIMEOUT with the word's address, ERR_STATUS.WDOG and .I2C,
+                      WDOG_TRIP_CNT + 1, WDOG_LAST 5; the word not written, the next transfers
+                      work
+=============  =====  ============================================================================
+
+Register path per test
+----------------------
+
+=========================================  ==========  ============================================
+test                                       path        why
+=========================================  ==========  ============================================
+i2c_*                                      I2C         the pins are the subject; sweep by backdoor
+smoke                                      I2C small,  no access but the sweep: the bus engine
+                                           backdoor    drives reg_bus, the monitor sees nothing
+                                           large
+secded                                     I2C small,  CTRL set through the pins; the CTRL clear
+                                           backdoor    on a random phase by backdoor (timed)
+                                           large
+missing, align_delay, staging              I2C small,  blocks of N words through the pins; on the
+                                           backdoor    large build (12 words a block) about 5
+                                           large       minutes of CPU more per run
+random, random_wide, config, upset,        backdoor    configuration writes timed to a random
+upset_wide, regs_upset                                 (crossing, phase); i2c_config is the pin
+                                                       counterpart
+regs, regs_phase9                          backdoor    WRITE_BUSY needs two requests in one
+                                                       crossing, phase 9 against phase 8 reads
+                                                       need a placed request; i2c_regs covers the
+                                                       map through the pins
+fc, saturate_cnt, latency, worstcase,      backdoor    cost: their writes and reads sit between
+fairness                                               scheduled commands and windows of
+                                                       thousands of crossings (a word on the pins
+                                                       is about 2,000 crossings)
+accuracy                                   backdoor    bulk calibration (48 CAL words a module)
+reset, reset_upset                         backdoor    a request in flight at the reset cycle
+fairness_share                             backdoor    loads timed to crossings
+ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
+                                                       writes and status reads placed on
+                                                       (crossing, phase) around steps; i2c_ops is
+                                                       the pin counterpart
+end-of-test sweep (every test)             backdoor    about 50 reads: 100,000 crossings on pins
+=========================================  ==========  ============================================
+
 Figures come from ``trl_model_grants`` and ``trl_model_latents``; the frames themselves are
 always compared. Status side effects (ERR_CODE capture, W1C, RC) are read back only from the
 crossing after the access.
 
-Run options: ``+XINGS=n`` (length of random and config), ``+TRACE_REG`` (every register access
+Run options: ``+XINGS=n`` (length of random and config), ``+I2C_ACCESSES=n`` (i2c_config, 16), ``+TRACE_REG`` (every register access
 with model and DUT answers), ``+SHOW_FRAMES=n`` (first n frames decoded), ``+INJECT_AT=t``
 (corrupts the frame of aligned crossing t: the scoreboard must report it),
 ``+MAX_MISMATCHES=n``, ``+SAT_ALL`` (saturate_cnt: also the 65,540-crossing part).
