@@ -425,3 +425,49 @@ Run options: ``+XINGS=n`` (length of random and config), ``+I2C_ACCESSES=n`` (i2
 with model and DUT answers), ``+SHOW_FRAMES=n`` (first n frames decoded), ``+INJECT_AT=t``
 (corrupts the frame of aligned crossing t: the scoreboard must report it),
 ``+MAX_MISMATCHES=n``, ``+SAT_ALL`` (saturate_cnt: also the 65,540-crossing part).
+
+Formal
+======
+
+``make formal`` (in CI): SymbiYosys on the formal build (N = 3, one lane, C = 160, G = 53,
+K = 4), harnesses in ``dv/formal``; any status but PASS fails the target. The same properties
+run as concurrent SVA in every simulation (``trl_formal_props``). Times from one run on this
+machine.
+
+=====================  ===========================================  ==================  =====  =============
+proof                  property                                     mode, engine        depth  result
+=====================  ===========================================  ==================  =====  =============
+pack_level             voted deficits in -8..8, sum 0, start < N;   prove, k-induction  24     PASS, 24 s
+                       a frame 9 cycles after every real descriptor
+pack_guarantee_free    a packet within G sent whole, never          bmc, abc bmc3       36     PASS, 187 s
+                       truncated; an overloaded module keeps at
+                       least min(n, K) latents; from every deficit
+                       and start state pack_level allows (cutpoints
+                       on u_level and u_start, assume-guarantee)
+pack_frame_cap_free    lengths sum to at most C, zero fill,         bmc, abc bmc3       36     PASS, 399 s;
+                       training frames                                                         not in the
+                                                                                               default list
+pack_frame_free        every module's packet once, in module        bmc, abc bmc3       36     NOT DECIDED
+                       order, header as the descriptor, kept                                   (step 34, 17
+                       latents the top-ranked                                                  min); not in
+                                                                                               the list
+pack_rank_lemma        min(k, n) present latents have rank < k      bmc                 1      PASS, 58 s
+                       (assumed by the free tasks at the checked
+                       frame)
+commit_free            CHECKING only at a committed COMMIT's step;  prove, abc pdr      --     PASS, 12 s
+                       ARMED only from CHECKING with a passing
+                       check; SWAP only from ARMED at BC = 0, with
+                       no ABORT / QUARANTINE of the target pending;
+                       kills and uncorrectable staging words abort;
+                       copies agree (check result free)
+commit_free_copy       the same with copy 2 of the state free       prove, abc pdr      --     PASS, 21 s
+commit_cover_free      SWAP reachable (non-vacuity)                 cover               70     PASS (step 55)
+commit_check           the commit rules with the real CRC check     prove, abc pdr      --     NOT CLOSED
+=====================  ===========================================  ==================  =====  =============
+
+Planted faults on scratch copies (deliberate test bugs, never in ``rtl/``): SWAP from CHECKING,
+arming on a failed check, an ignored abort (commit_free FAIL in 3-4 s), two free state copies
+(commit_free_copy FAIL), a deficit drift (pack_level FAIL), a latent of module 1 never sent
+(pack_guarantee_free FAIL, 23 s), one quantum too many for module 1 (pack_frame_cap_free FAIL,
+42 s). GUARANTEE_BITS lowered by 8 is no violation at N = 3 (every module still keeps
+min(n, K)): pack_guarantee_free passes it.

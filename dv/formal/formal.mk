@@ -6,9 +6,9 @@ FORMAL_DIR    := dv/formal
 FORMAL_BUILD  ?= $(if $(BUILD),$(BUILD),build)/formal
 FORMAL_RTL    ?= rtl
 FORMAL_JOBS   ?= 2
-# The proofs that close within the CI budget, longest first for -j2. pack_frame_free and
-# pack_frame_cap_free (bounded, depth in trl_pack.sby) close in 4 to 6 minutes and are run by
-# name (FORMAL_PROOFS=...), as are pack_guarantee, pack_frame and commit_check, which do not close.
+# The proofs that close within the CI budget, longest first for -j2. Run by name
+# (FORMAL_PROOFS=...): pack_frame_cap_free (bounded, depth in trl_pack.sby; about 7 minutes),
+# pack_frame_free, pack_guarantee, pack_frame and commit_check (these do not close).
 FORMAL_PROOFS ?= pack_guarantee_free pack_rank_lemma pack_level commit_free commit_free_copy \
                  commit_cover_free
 

@@ -7,6 +7,7 @@
 # start state. They also assume the rank counting fact of the checked frame's descriptors, which
 # the rank_lemma task proves from the descriptor rules. frame_free checks the packets (once_ok),
 # frame_cap_free the length, zero fill and training frame (cap_ok, train_ok).
+# Only the first frame after the lock is checked; one with a real frame before it needs depth 46.
 [tasks]
 guarantee
 frame
