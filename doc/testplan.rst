@@ -367,8 +367,8 @@ i2c_ops        small  the operators' calls with traffic and random fast commands
                       720-byte image to STAGE_WIN in one transfer, its CRC-32 to STAGE_CRC;
                       COMMIT m, CTX_STATUS polled through the pins until IDLE, RESULT COMMITTED,
                       SWAP of m (model); own bank read back at its ends
-i2c_ops_clear  small  the rest of the calls (one run of all would pass the runner's 900 s
-                      limit), on the banks loaded at bring-up: QUARANTINE 3 (Q packets
+i2c_ops_clear  small  the rest of the calls (each half needs about 2.2 M cycles, the list gives
+                      6 M), on the banks loaded at bring-up: QUARANTINE 3 (Q packets
                       from its step, every frame against the model); CLEAR 3: CLEAR_DONE with
                       CLEAR_BANK 3, every word of bank 3 read back as 0 through CTX_WIN in one
                       transfer (that CLEAR_DONE comes only after the last row is the bound

@@ -14,7 +14,7 @@ run_one() {
   shift 5
   local log=$runs/${size}_${test}_${seed}.log
   local start=$SECONDS
-  timeout 900 "$build/tb_$size/Vtb_top" +TEST="$test" +SEED="$seed" \
+  timeout 1800 "$build/tb_$size/Vtb_top" +TEST="$test" +SEED="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" > "$log" 2>&1
   local rc=$?
   local verdict=FAIL

@@ -29,9 +29,12 @@ reference flow.
 | `rtl/` | RTL, one module per file; `trl_large.f`, `trl_small.f` (file lists), `trl_lint.vlt` (lint waivers with reasons) |
 | `dv/model/` | transaction-level C reference model over DPI-C, and its self-test |
 | `dv/tb/` | top-level testbench, tests, test list, runner |
-| `dv/sva/` | bound SVA checkers (top ports, unit hand-overs, context store) |
+| `dv/sva/` | bound SVA checkers (top ports, unit hand-overs, context store, I2C target, formal properties) |
 | `dv/tests/known_fail.txt` | failing tests kept in the suite, with reasons |
-| `dv/unit/` | trl_pack unit bench against the model, trl_i2c target bench with a Fast-mode Plus controller model |
+| `dv/unit/` | trl_pack unit bench against the model, trl_i2c target bench (the Fast-mode Plus controller of `dv/tb` is shared) |
+| `dv/formal/` | SymbiYosys harnesses and proofs (commit FSM, packer), `make formal` |
+| `dv/cov/` | `make coverage`: instrumented benches, merge, per-unit report, waivers with reasons |
+| `dv/mutants/` | `make mutants`: 30 drawn one-line faults (deliberate test bugs, applied to scratch copies) and their tests |
 | `doc/` | `interface.rst` (specification of ports and registers), `design_review.rst`, `testplan.rst` |
 | `syn/` | stock OpenROAD flow config and SDC for ASAP7, `make synth` |
 | `sw/trl_regs.h` | register map for control software |
@@ -39,12 +42,15 @@ reference flow.
 ## Use
 
 ```
-make ci                 # what CI runs (.ci/run): lint, test and elab, about 20 minutes on 8 cores
-make lint test elab     # the same, one after the other
+make ci                 # what CI runs (.ci/run): lint, elab, formal and test
+make lint test elab     # the same without formal, one after the other
+make formal             # SymbiYosys proofs (in CI)
+make coverage           # outside CI: instrumented runs of the test list, line and branch report
+make mutants            # outside CI: the mutation table run on scratch copies
 make synth              # outside CI: synthesis and slow-corner timing (SYN_BUILD=large|small)
 ```
 
-Tools: Verilator 5.052, slang 11, Yosys with read_slang, gcc, and for `make synth` the
+Tools: Verilator 5.052, slang 11, Yosys with read_slang, SymbiYosys with its solvers, gcc, and for `make synth` the
 OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 
 ## Features (built and tested)
@@ -86,10 +92,12 @@ OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 
 ## Measured results
 
-Figures from one `make ci` run on a clean clone (`.ci/run`, about 20 minutes on 8 cores):
-lint and elab clean on both builds, `model-test` 276 of 276, `unit_pack` 9 of 9, `unit_i2c` 3 of
-3, top-level list `dv/tb/tests.txt` 137 runs: 135 passed, the two `upset_wide` runs known
-failures.
+Figures of the previous landing's clean-clone `make ci` (unchanged tests), and of this landing's
+new tests from the runs named in the last column (small build, seed 1, on this machine).
+This landing's clean-clone `.ci/run` (commit eb80cba, before the test list gave `i2c_ops` and
+`i2c_ops_clear` their 6 M cycles): lint and elab clean on both builds, `model-test` 276 of 276,
+`unit_pack` 9 of 9, `unit_i2c` 3 of 3, `make formal` 6 of 6 in 308 s; the bench builds took
+about 40 minutes; top-level results below.
 
 | target (requirements' figure) | measured | measured by |
 |---|---|---|
@@ -105,69 +113,140 @@ failures.
 | commit of an identical image leaves the output bit-identical | 0 of 220 frames differ, SWAP on the crossing the model gives | `make test` (`ctx_swap_same`) |
 | an upset in one copy of triplicated state, or in the reset tree, changes no output bit | frames unchanged; 120 synchronizer and 60 voter upsets per run with configuration and module state unchanged | `make test` (`upset`, `reset_upset`) |
 | counters saturate | FC_PHASE_ERR_CNT, FRAME_ERR_CNT, FC_CODE_ERR_CNT, VOTER_MISMATCH_CNT held at 65,535 | `make test` (`saturate_cnt`) |
-| I2C Fast-mode Plus timing | ACK and data valid 65..110 ns after SCL falls (limit 450), 50 ns spikes rejected | `make unit_i2c` |
+| I2C Fast-mode Plus timing | ACK and data valid 65..110 ns after SCL falls (limit 450), 50 ns spikes rejected; pin to register-bus request 25..26 cycles | `make unit_i2c`; `small/i2c_regs` |
+| a write to a reserved address or a locked context is refused with NACK and a sticky code, never dropped silently | every register of the map through the pins, refusals NACKed with code and address in ERR_CODE; partial words at STOP and repeated START recorded (review finding 7); bound checker: every byte 3 one bus write or a NACK with its code (3 planted faults on a copy each fire) | `small/i2c_regs`, `small/i2c_partial`, `unit_i2c` with `trl_i2c_checker` |
+| configuration through the pins under traffic, zero-hold controller and 50 ns spikes | every frame equals the model; 2,712 spikes; ALIGN_DELAY to an active module NACKed (review findings 2, 11) | `small/i2c_config`, `small/i2c_spikes` |
+| I2C target watchdog | SDA released 1,048,603 cycles after the last SCL edge, I2C_TIMEOUT with the word's address, WDOG_LAST 5 | `small/i2c_wdog`, `unit_i2c` |
+| an upset in one copy of any register of the register file, the I2C target or trl_health changes no output and counts a voter mismatch | 1,005 flips per run, one at a time: VOTER_MISMATCH_CNT + 1 after each, 0 frame mismatches, every register reads as the model | `small/regs_upset` (seeds 1..7 run), `upset_wide` (count exact with flips a crossing apart) |
+| operator calls through the pins: ctx_stage (720-byte image, STAGE_CRC), ctx_commit at-orbit, ctx_quarantine, ctx_clear with every word read back as zero | COMMIT accepted, SWAP at the model's crossing, RESULT COMMITTED; CLEAR_DONE, 180 of 180 words read 0; 220,238 and 209,410 frames against the model, 0 mismatches (799 and 761 bytes on the pins) | `small/i2c_ops`, `small/i2c_ops_clear` (run with +MAX_CYCLES=8000000, the list gives 6 M) |
+| SWAP is unreachable without a passing check; the packer's guarantee (3 modules) | proved: commit FSM unbounded (PDR), also with one state copy free; guarantee bounded, depth 36 from every deficit state | `make formal` |
 
 The context rules of the accuracy test keep most latents below about 20 (doc/testplan.rst);
 the upper range is reached by `worstcase` and the saturation traffic.
 
 ## Synthesis
 
-`make synth SYN_BUILD=small` (stock OpenROAD flow, ASAP7, hierarchical Yosys synthesis with
-`-noabc`, ring RAMs on the platform's 1R1W `fakeregfile_128x64`, one 400 MHz clock, 500 ps delays
-on every port, slow corner WC), run once on the small build (4 modules):
+`make synth` (outside CI) runs the stock OpenROAD flow on ASAP7: hierarchical Yosys synthesis
+(slang front end), ring RAMs on the platform's 1R1W `fakeregfile_128x64`, one 400 MHz clock
+(2,500 ps, 50 ps uncertainty), 500 ps input and output delays on every port, slow corner WC,
+ideal clock, no placement. `syn/check_tmr.py` fails unless every triplicated bit keeps three
+flops (and the whole top three reset synchronizers and four voters); `syn/report.py` prints cells,
+area, WNS and TNS per run and fails on a missing report section.
 
-| figure | small build |
-|---|---|
-| cells | 747,099 (trl_mac 403,157; context banks 187,585; trl_in 55,580; register file 48,278; trl_ctx 29,093; trl_fmt 11,132; trl_pack 8,587; rest under 4,000) |
-| area | 100,493 um2, 31.6 % sequential |
-| worst setup slack at WC, after synthesis (ideal clock, no placement, reset paths not timed) | +904.6 ps; total negative slack 0 |
-| worst path | trl_in decode stage: phase -> beat select -> code decode -> pedestal subtract, 1,526 ps |
+- `make synth` (SYN_BUILD=large, the default) runs **unit by unit**: each unit of `trl_top` as its
+  own top from the same config and SDC (read_slang flattens the interface ports). The whole large
+  top (about 2 M cells) is past one run of the flow in this machine's time and shared memory.
+  Paths between units are timed only against the 500 ps port budgets.
+- `make synth SYN_BUILD=small` runs the whole top (4 modules), every path between units included.
+- The one timing exception, in `syn/sta.tcl` with its reason: before placement each voted reset is
+  one unbuffered net to every flop of its TMR copy, so those paths are printed first (small top:
+  -235.0 ps, 1,887 ps of it the voter gate driving the unbuffered net) and then set aside;
+  `rst_ni` into the synchronizers is asynchronous. Buffering the reset tree is placement's job.
 
-The full-size build (12 modules) has not been synthesized: scaled from the small build it is about
-two million cells, past one run of the flow on this machine; `make synth` (large) is untested.
-Placement, routing, hold and the fast corner (`make pnr`) are not set up.
+Small build, whole top (`make synth SYN_BUILD=small`, RTL of commit 4d355bf, before this
+landing's register-file split and I2C watchdog change):
+
+| unit | cells | area um2 |
+|---|---|---|
+| trl_mac | 396,381 | 49,993.5 |
+| trl_ctx | 255,783 | 37,579.7 |
+| trl_i2c (register file, target) | 69,125 | 10,477.8 |
+| trl_in | 55,328 | 7,758.0 |
+| trl_fmt | 11,190 | 1,479.2 |
+| trl_pack | 9,549 | 1,225.4 |
+| trl_health | 6,226 | 892.0 |
+| trl_fc, glue, reset tree | 3,122 | 491.7 |
+| **trl_top** | **806,704** | **109,897.5 (32.8 % sequential)** |
+
+- WNS at WC after synthesis, reset tree set aside: **+307.0 ps**, TNS 0. The ten worst endpoints
+  (+307.0 ps) are the scrubber's uncorrectable flags of bank 2: trl_fc phase register, phase
+  decode, the context store's step, the commit FSM's clear start, a bank's write-port choice.
+  `u_ctx/u_quarantine` +312.4 ps (the long control path through the register file's write check
+  and accept, the SWAP block and the quarantine next state); from `fc_strobe_i` +401.1 ps; every
+  endpoint of trl_mac, trl_in, trl_pack, trl_fmt, trl_i2c and trl_fc above +594 ps.
+- 331 triplicated registers (17,508 copy flops) kept by check_tmr. Yosys 1 h 10 min wall on a
+  loaded machine, 2.1 GB peak.
+
+Large build, unit by unit (`make synth`; trl_i2c with the register file as of this landing's
+split in progress):
+
+| unit | cells | area um2 | WNS at WC | TNS |
+|---|---|---|---|---|
+| trl_ctx | 653,453 | 95,720.0 | +268.0 ps | 0 |
+| trl_i2c | 182,769 | 28,003.6 | +745.6 ps | 0 |
+| trl_in | 167,801 | 23,445.4 | +548.7 ps | 0 |
+| trl_pack | 44,840 | 6,082.4 | +1,302.9 ps | 0 |
+| trl_fmt | 32,405 | 4,259.4 | +1,140.6 ps | 0 |
+| trl_health | 13,763 | 1,939.5 | +1,031.5 ps | 0 |
+| trl_fc | 1,008 | 139.7 | +1,131.8 ps | 0 |
+| trl_mac | not run (below) | | | |
+
+trl_mac large did not finish: the first run was killed by the kernel's OOM killer after 22 minutes
+(3.7 GB, the machine's memory shared with other builds); the second was still in synthesis when
+this landing was made. Its lanes do not depend on N, so they are the RTL of the small top's four
+trl_mac modules, where no endpoint is below +594 ps; expected size about 1.19 M cells.
+
+The trl_ctx worst path is the small top's, from the `timing.xing_start` port; in the small top
+that signal arrives about 160 ps after the 500 ps budget, so the whole large top would leave
+roughly +110 ps there (an estimate; the whole large top was not run). No setup path fails, so
+no RTL was changed for timing. Placement, routing, clock tree, hold, the fast corner and the
+reset tree after buffering (`make pnr`) are not set up.
 
 ## Known issues
 
-Features not yet built:
-- Top-level tests still configure the block through the register-bus backdoor; no top-level
-  test drives the I2C pins yet (the target is tested by `unit_i2c` only), and review findings
-  2, 7 and 11 are covered there only.
-- Formal proofs, coverage (the context cover cross reaches 102 of 504 bins, many of them
-  unreachable, not yet sorted), mutation runs and the post-layout flow (`make pnr`) are not set
-  up.
-
-Failing tests (in the suite, listed in `dv/tests/known_fail.txt`):
-- `upset_wide`: VOTER_MISMATCH_CNT ends 1 to 2 below the number of single-copy flips over
-  about 1,100 flips of every listed register; frames are unchanged. Not yet settled whether the
-  flips are overwritten by a load in the same cycle (a test expectation) or a counting gap.
+Features not yet built or not yet run:
+- `make coverage` (dv/cov: instrumented benches, merge, per-unit report, waivers, the context and
+  register-combination cover crosses) has never run to the end: the instrumented builds did not
+  finish on the loaded machine. No line or branch figure exists; coverage is not in CI.
+- `make mutants` (dv/mutants/mutants.tsv, 30 rows, deliberate test bugs on scratch copies): 23
+  killed, 2 shown equivalent (M08: eqy on the changed partition and identical netlists after
+  `opt -purge`; M19: eqy on the changed partition, the full run stopped at 1,413 of 1,531
+  partitions), 1 survivor (M20: a voter-mismatch OR of the clear FSM reduced to one register; no
+  test flips a copy of `u_ctx.u_clear` registers), 4 not run (M23..M26, I2C target and register
+  file rows: their builds did not finish). Not in CI until it passes.
+- Formal (`make formal`, in CI): the packer's guarantee is proved only as a bounded check (depth
+  36, the first frame after the lock, from every deficit and start state the k-induction proof
+  allows); "every packet exactly once, in order, with its top-ranked latents" (pack_frame_free) is
+  not decided (step 34 unsolved after 17 minutes) and is covered by simulation only; lengths and
+  fill (pack_frame_cap_free, PASS in about 7 minutes) are run by name, outside CI; the commit
+  proof with the real CRC check (not a free check result) did not converge.
+- `make pnr` (placement, routing, hold, fast corner, netlist test and X-start run) is not set up.
+- The model has no I2C events (PARTIAL_STOP, PARTIAL_RSTART, I2C_TIMEOUT, ERR_STATUS.I2C, the I2C
+  watchdog counts): the I2C tests check those registers against the specification, then clear
+  them so model and design agree again.
+- On the large build every test still uses the register-bus backdoor (no large I2C run yet); on
+  the small build the I2C tests, smoke, secded, missing, align_delay and staging use the pins
+  (doc/testplan.rst, "Register path per test").
 
 Missed or unmeasured targets:
-- CI (`make ci`) takes about 20 minutes on 8 cores against the ten-minute aim: the two
-  Verilator builds of the bench take most of it, and the context and fairness runs added
-  about 60 runs.
-- Synthesis and timing at 400 MHz of the full-size build: not run (see "Synthesis"). The small
-  build's figures below predate this session's changes (triplicated reset, keep attributes, the
-  commit FSM, scrub, deficit packer and I2C target) and were measured on a netlist in which
-  synthesis had merged the triplicated copies; they are out of date.
+- CI (`make ci`) takes about an hour on 8 cores against the half-hour aim: one generated C++ file of the
+  bench (the test coroutine with every task inlined, 22 MB) takes most of the build, and the I2C
+  runs are long (one byte on the pins is about 3,600 cycles).
+- Synthesis of the full-size build is unit by unit; trl_mac large has no figure after two
+  attempts (killed by the OOM killer; still running at landing): its best figure is the small
+  top's trl_mac, every endpoint above +594 ps. Paths between units of the large build are timed
+  only against the port budgets; the whole large top was not run.
 
 Weaknesses found:
-- The packer's deficit state is 18 bits per module in the large build; its saturation bound is
-  measured (1.46 S in an adversarial search), not proved.
+- The packer's deficit state is 18 bits per module in the large build; its bound is proved only
+  for the 3-module formal build (-8..8), measured for the others (1.46 S in an adversarial search).
 - Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health event registers, the
-  packer's win and share registers, the I2C shift register and read snapshot): an upset spoils
-  one frame, one count, one deficit update or one I2C word; the single-copy datapath reset voter
-  can reset the datapath for a cycle.
+  packer's win and share registers, the I2C shift register and read snapshot, which carry a
+  parity bit per byte): an upset spoils one frame, one count, one deficit update or one I2C word
+  (NACKed); the single-copy datapath reset voter can reset the datapath for a cycle.
 - A forced phase outside 0..9 restarts the crossing: hand-overs in flight break until reset.
 - `timing.locked` includes the locking strobe combinationally: a path from `fc_strobe_i` to
-  every unit.
-- The longest new control path (request decode, write check, accept, SWAP block, commit next
-  state) is not timed.
+  every unit (met: +401.1 ps in the small top).
+- VOTER_MISMATCH_CNT counts cycles in which a report reaches trl_health: upsets in two units a
+  few cycles apart count once (doc/interface.rst, Registers).
+- A refused context-window read answered with ERR_NONE instead of its code was not caught by
+  regs, regs_phase9 or ctx_ops (found by a mutant on a line since moved); no test checks that code.
 - The model resolves counters and status at crossing resolution; tests read them a crossing
   after an event or clear, and mask the bits the specification leaves open (each run prints how
   many reads were compared on part of their bits).
 - RTL assertions are switched on only once reset has been applied.
 - The netlist upset-injection run of the second review's case S1 is not built.
-- `trl_regfile.sv` is at about 600 lines of logic, the split limit.
-- `duplicates --change` lists 71 pairs, nearly all of the same shape (triplicated register
-  instances, test tables); not reworked.
+- `duplicates` lists pairs of the same shape (triplicated register instances, port lists, test
+  tables, model self-test cases) and a few identical runs added this landing (the two formal
+  harnesses' lock sequence; the packer harness's descriptor rules and the unit bench's); not
+  reworked.
