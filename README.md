@@ -97,7 +97,9 @@ new tests from the runs named in the last column (small build, seed 1, on this m
 This landing's clean-clone `.ci/run` (commit eb80cba, before the test list gave `i2c_ops` and
 `i2c_ops_clear` their 6 M cycles): lint and elab clean on both builds, `model-test` 276 of 276,
 `unit_pack` 9 of 9, `unit_i2c` 3 of 3, `make formal` 6 of 6 in 308 s; the bench builds took
-about 40 minutes; top-level results below.
+about 40 minutes, the whole run 3,066 s; top level 147 runs: 144 passed, 3 failed
+(`i2c_ops` and `i2c_ops_clear` stopped by the cycle watchdog at 2 M cycles, since given 6 M and
+passed in a rerun of the same binary; `large/upset_wide`, now a listed known failure).
 
 | target (requirements' figure) | measured | measured by |
 |---|---|---|
@@ -218,8 +220,13 @@ Features not yet built or not yet run:
   the small build the I2C tests, smoke, secded, missing, align_delay and staging use the pins
   (doc/testplan.rst, "Register path per test").
 
+Failing tests (in the suite, listed in `dv/tests/known_fail.txt`):
+- `large/upset_wide`: VOTER_MISMATCH_CNT ends 1 below the number of single-copy flips (1,123 of
+  1,124, seed 101) with the flips a crossing apart; the two small seeds now count exactly. Cause
+  not yet found: a flip lost to a load in its cycle, or a counting gap.
+
 Missed or unmeasured targets:
-- CI (`make ci`) takes about an hour on 8 cores against the half-hour aim: one generated C++ file of the
+- CI (`make ci`) took 51 minutes on 8 cores against the half-hour aim: one generated C++ file of the
   bench (the test coroutine with every task inlined, 22 MB) takes most of the build, and the I2C
   runs are long (one byte on the pins is about 3,600 cycles).
 - Synthesis of the full-size build is unit by unit; trl_mac large has no figure after two
