@@ -119,7 +119,7 @@ passed in a rerun of the same binary; `large/upset_wide`, now a listed known fai
 | a write to a reserved address or a locked context is refused with NACK and a sticky code, never dropped silently | every register of the map through the pins, refusals NACKed with code and address in ERR_CODE; partial words at STOP and repeated START recorded (review finding 7); bound checker: every byte 3 one bus write or a NACK with its code (3 planted faults on a copy each fire) | `small/i2c_regs`, `small/i2c_partial`, `unit_i2c` with `trl_i2c_checker` |
 | configuration through the pins under traffic, zero-hold controller and 50 ns spikes | every frame equals the model; 2,712 spikes; ALIGN_DELAY to an active module NACKed (review findings 2, 11) | `small/i2c_config`, `small/i2c_spikes` |
 | I2C target watchdog | SDA released 1,048,603 cycles after the last SCL edge, I2C_TIMEOUT with the word's address, WDOG_LAST 5 | `small/i2c_wdog`, `unit_i2c` |
-| an upset in one copy of any register of the register file, the I2C target or trl_health changes no output and counts a voter mismatch | 1,005 flips per run, one at a time: VOTER_MISMATCH_CNT + 1 after each, 0 frame mismatches, every register reads as the model | `small/regs_upset` (seeds 1..7 run), `upset_wide` (count exact with flips a crossing apart) |
+| an upset in one copy of any register of the register file, the I2C target or trl_health changes no output and counts a voter mismatch | 1,005 flips per run, one at a time: VOTER_MISMATCH_CNT + 1 after each, 0 frame mismatches, every register reads as the model | `small/regs_upset` (seeds 1..7 run), `small/upset_wide` (count exact with flips a crossing apart; `large/upset_wide` one short, a known failure) |
 | operator calls through the pins: ctx_stage (720-byte image, STAGE_CRC), ctx_commit at-orbit, ctx_quarantine, ctx_clear with every word read back as zero | COMMIT accepted, SWAP at the model's crossing, RESULT COMMITTED; CLEAR_DONE, 180 of 180 words read 0; 220,238 and 209,410 frames against the model, 0 mismatches (799 and 761 bytes on the pins) | `small/i2c_ops`, `small/i2c_ops_clear` (run with +MAX_CYCLES=8000000, the list gives 6 M) |
 | SWAP is unreachable without a passing check; the packer's guarantee (3 modules) | proved: commit FSM unbounded (PDR), also with one state copy free; guarantee bounded, depth 36 from every deficit state | `make formal` |
 
