@@ -24,7 +24,7 @@ synth: $(addprefix synth-,$(SYN_UNITS))
 	python3 $(CURDIR)/pnr_report.py --synth $(REPO)/build/syn $(addprefix $(SYN_BUILD).,$(SYN_UNITS))
 
 synth-%:
-	$(call orfs,$(SYN_BUILD),$*,syn) synth
+	$(call orfs,$(SYN_BUILD),$*,syn) synth-report
 	$(call check_tmr,$(SYN_BUILD),$*,syn)
 
 # pnr-BUILD.MODULE, one after another (each takes NUM_CORES).
