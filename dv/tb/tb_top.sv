@@ -74,6 +74,7 @@ module tb_top;
   /* verilator lint_on UNUSEDSIGNAL */
   longint          max_cycles = 2_000_000;
   int              errors = 0;
+  int              max_errors = 0;  // +MAX_ERRORS=n: stop at the nth error (mutation runs), 0 never
   int              frame_mismatches = 0;
   int              frames_checked = 0;
   bit              finishing = 0;
@@ -326,6 +327,11 @@ module tb_top;
     errors++;
     $display("ERROR test=%s seed=%0d crossing=%0d phase=%0d: %s", test_name, seed, xing, phase,
              msg);
+    if (max_errors > 0 && errors >= max_errors) begin
+      $display("RESULT FAIL test=%s seed=%0d errors=%0d frames=%0d (stopped after %0d errors)",
+               test_name, seed, errors, frames_checked, errors);
+      $finish;
+    end
   endfunction
 
   // Cover class of a strobed code: 0 IDLE, 1 BCR, 2 RESYNC, 3 TEST, 4 LINK_RESET, 5 invalid.
@@ -1148,6 +1154,7 @@ module tb_top;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("MAX_MISMATCHES=%d", max_mismatches));
+    void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     trace_reg = $test$plusargs("TRACE_REG");
     void'($value$plusargs("SHOW_FRAMES=%d", show_frames));
     void'($value$plusargs("INJECT_AT=%d", inject_at));
