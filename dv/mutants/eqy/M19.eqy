@@ -18,6 +18,10 @@ gold-nomatch bias_out
 gold-nomatch zero_err
 gold-nomatch zero_mask
 
+# every bit of a net in one partition: about 60 partitions instead of 1,531 one-bit ones
+[collect trl_ctx_check]
+join *
+
 [strategy sat]
 use sat
 depth 5
