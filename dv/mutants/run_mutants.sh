@@ -9,7 +9,6 @@ shift 3
 ids=" $* "
 root=$(pwd)
 builds=${MUT_BUILDS:-1}  # builds side by side, sharing the jobs
-build_jobs=$((jobs / builds > 0 ? jobs / builds : 1))
 build_timeout=${MUT_BUILD_TIMEOUT:-2400}
 run_timeout=${MUT_RUN_TIMEOUT:-900}
 export CCACHE_DIR=${CCACHE_DIR:-$out/ccache} CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=1
@@ -93,7 +92,7 @@ run_job() {
     return
   fi
   case $bench in
-    small | large) args=("+TEST=$test" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" "+MUTANT=$select") ;;
+    small | large) args=("+TEST=$test" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" +MAX_ERRORS=1 "+MUTANT=$select") ;;
     *) args=("+seed=$seed" "+MUTANT=$select") ;;
   esac
   # shellcheck disable=SC2086
@@ -126,27 +125,38 @@ export root out jobs build_jobs build_timeout run_timeout objcache rows
 
 # Builds: one schema copy per bench, the top-level ones first (the longest).
 cut -f7 <<< "$rows" | sort -u > "$out/builds.list"  # small, large before unit_*
+builds=$(( $(wc -l < "$out/builds.list") < builds ? $(wc -l < "$out/builds.list") : builds ))
+build_jobs=$((jobs / builds > 0 ? jobs / builds : 1))
 : > "$out/builds.txt"
 start=$SECONDS
 each='IFS=$'"'\t'"' read -r -a a <<< "$1"; "${a[@]}"'  # one tab-separated job line: function and arguments
 sed 's/^/build_job\t/' "$out/builds.list" | tr '\n' '\0' | xargs -0 -P "$builds" -n 1 bash -c "$each" _
 build_time=$((SECONDS - start))
 
-# Runs: each row's test on its copy, every test once unmutated (a kill needs a passing baseline), proofs.
-awk -F'\t' '{ base = "base_" $7 "_" $8 "_" $9 "_" $10
-              gsub(/[^A-Za-z0-9_]/, "_", base)
-              print "run_job\t" $1 "\t" $7 "\t" $7 "\t" $8 "\t" $9 "\t" $10 "\t" substr($1, 2) + 0
-              print "run_job\t" base "\t" $7 "\t" $7 "\t" $8 "\t" $9 "\t" $10 "\t0"
-              if ($11 ~ /^equivalent/) print "prove_job\t" $1 "\t" $3 "\t" $5 "\t" $6 }' <<< "$rows" |
-  sort -u > "$out/runs.list"
+# Runs: first each row's test once on its unmutated copy (+MUTANT=0; a kill needs it passing), then
+# the proofs and the rows of every unit whose unmutated runs all passed; a unit with a failing one
+# waits (its share is still to come) and its rows have no verdict.
+base_key() { tr -c 'A-Za-z0-9_\n' '_' <<< "base_$1_$2_$3_$4"; }
+while IFS=$'\t' read -r _ _ _ _ _ _ bench test seed plusargs _; do
+  printf 'run_job\t%s\t%s\t%s\t%s\t%s\t%s\t0\n' "$(base_key "$bench" "$test" "$seed" "$plusargs")" \
+    "$bench" "$bench" "$test" "$seed" "$plusargs"
+done <<< "$rows" | sort -u > "$out/base.list"
+tr '\n' '\0' < "$out/base.list" | xargs -0 -P "$jobs" -n 1 bash -c "$each" _
+waiting=$(while IFS=$'\t' read -r _ unit _ _ _ _ bench test seed plusargs _; do
+  grep -qs '^PASS' "$out/runs/$(base_key "$bench" "$test" "$seed" "$plusargs").verdict" || echo "$unit"
+done <<< "$rows" | sort -u)
+while IFS=$'\t' read -r id unit file _ old new bench test seed plusargs waiver _; do
+  grep -qxF "$unit" <<< "$waiting" && continue
+  [[ $waiver == equivalent* ]] && printf 'prove_job\t%s\t%s\t%s\t%s\n' "$id" "$file" "$old" "$new"
+  printf 'run_job\t%s\t%s\t%s\t%s\t%s\t%s\t%d\n' "$id" "$bench" "$bench" "$test" "$seed" "$plusargs" "$((10#${id#M}))"
+done <<< "$rows" | sort > "$out/runs.list"  # proofs first, the longest jobs
 tr '\n' '\0' < "$out/runs.list" | xargs -0 -P "$jobs" -n 1 bash -c "$each" _
 
 # Verdicts: killed (the test fails, its baseline passes), equivalent (survived, eqy proof), waived
 # (survived, reason in the waiver column), survived, or no verdict.
 while IFS=$'\t' read -r id unit file _ _ _ bench test seed plusargs waiver _; do
-  v=$(cat "$out/runs/$id.verdict" 2>/dev/null || echo "NONE not run")
-  key=$(tr -c 'A-Za-z0-9_\n' '_' <<< "base_${bench}_${test}_${seed}_$plusargs")
-  base=$(cat "$out/runs/$key.verdict" 2>/dev/null || echo "NONE not run")
+  v=$(cat "$out/runs/$id.verdict" 2>/dev/null || echo "NONE not run (an unmutated run of $unit failed)")
+  base=$(cat "$out/runs/$(base_key "$bench" "$test" "$seed" "$plusargs").verdict" 2>/dev/null || echo "NONE not run")
   at=$(cat "$out/runs/$id.file" 2>/dev/null)
   [ -n "$at" ] && [ "$at" != "$file" ] && v="$v; line moved to $at"
   if [[ $base != PASS* ]]; then state=NO-VERDICT v="$v; baseline: $base"
@@ -164,5 +174,10 @@ n() { grep -c "^$1 " "$out/results.txt"; }
 cpu() { cat "$@" 2>/dev/null | awk '{ s += $4 + $8 } END { printf "%.0f", s }'; }
 echo "wall: builds $build_time s, whole run $((SECONDS - start)) s ($jobs jobs, $builds builds side by side);" \
   "CPU: builds $(cpu $(ls "$out"/copies/*/time | grep -v /eqy_)) s, runs and proofs $(cpu "$out"/runs/*.time "$out"/copies/eqy_*/time) s"
+awk '{ n[$3]++; k[$3 " " tolower($1)]++ }
+     END { for (u in n) { line = "unit " u ": " n[u] " rows"
+                          for (s in k) if (index(s, u " ") == 1) line = line ", " k[s] " " substr(s, length(u) + 2)
+                          print line } }' "$out/results.txt" | sort
+echo "units whose share is still to come: $(echo $waiting)${waiting:-none}"
 echo "mutants: $(n KILLED) killed, $(n EQUIVALENT) equivalent, $(n WAIVED) waived, $(n SURVIVED) survived, $(n NO-VERDICT) without a verdict"
 [ "$(n SURVIVED)" -eq 0 ] && [ "$(n NO-VERDICT)" -eq 0 ] && [ "$(n WAIVED)" -le 2 ]
