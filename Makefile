@@ -1,4 +1,4 @@
-# Trelleborg-AE: lint, elab, tests with coverage and formal run in CI; mutants, synth and pnr outside it.
+# Trelleborg-AE: lint, elab, tests with coverage, formal and mutants run in CI; synth and pnr outside it.
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -11,8 +11,7 @@ all: ci
 # two bench builds on every core (the small build first; the checks end first and leave the cores),
 # then the test list (whose runs are the coverage runs) on every core, the unit benches' runs (on
 # their instrumented builds, which stand for make unit_pack and make unit_i2c here), the coverage
-# report. make mutants runs outside CI for now (README, Known issues). A failing part does not
-# stop the later ones; ci fails at the end.
+# report, then make mutants. A failing part does not stop the later ones; ci fails at the end.
 CI_STATIC_JOBS := $(shell echo $$(( $(JOBS) > 3 ? 2 : 1 )))
 CI_TB_JOBS     := $(JOBS)
 ci:
@@ -23,6 +22,7 @@ ci:
 	$(MAKE) --no-print-directory cov-units || fail=1; \
 	echo "ci: test list and unit coverage runs $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory cov-report || fail=1; \
+	$(MAKE) --no-print-directory mutants || fail=1; \
 	echo "ci: $$(( $$(date +%s) - start )) s, $$([ $$fail -eq 0 ] && echo passed || echo FAILED)"; exit $$fail
 ci-static:
 	$(MAKE) --no-print-directory -j$(CI_STATIC_JOBS) TB_JOBS=1 FORMAL_JOBS=1 \
