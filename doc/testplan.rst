@@ -543,8 +543,9 @@ No seed is cut. The clean-clone CI run of commit a57a52c measured the whole list
 6,257 s of simulator CPU in all (the four small I2C runs 2,274 s of it, the longest
 ``small/i2c_ops`` 727 s), 987 s wall on 8 cores with the unit runs and the coverage report
 (README, CI time). On 2 cores that is about 52 minutes of the 120 (estimated); the list is kept
-whole and ``make mutants`` left ``make ci`` instead. The large build's three I2C-pin runs (about
-an hour of CPU each) are in ``dv/tb/tests_long.txt`` (``make test-long``), outside CI.
+whole and ``make mutants`` left ``make ci`` instead (it is back, cheaper: Mutation). The large
+build's three I2C-pin runs (about an hour of CPU each) are in ``dv/tb/tests_long.txt``
+(``make test-long``), outside CI.
 
 Coverage
 ========
@@ -802,22 +803,36 @@ counts only where that run passes.
 =================  ======================================================================
 part               how
 =================  ======================================================================
-copies             one per bench (``small``, ``large``, ``unit_pack_4``, ``unit_i2c``) with
-                   every fault of its rows behind its own select (``+MUTANT=n``, 0 is the
-                   design): one build per bench instead of one per row, as each build
-                   repeats the Verilator front end; the top-level copy is built without
-                   coverage at -O0, objects cached by ccache between runs
-verdict            killed: the test fails (result line, assertion or the bench's cycle
-                   watchdog); no verdict: build error, text not found, time-out, crash or a
-                   failing unchanged run
+copy               one schema copy of the small top bench with every fault behind its own
+                   select (``+MUTANT=n``, 0 is the design): one build for all rows, without
+                   coverage, C++ at -O0; ``--x-initial unique`` kept, as M04 (unwritten ring
+                   words no longer read as zero) shows only on a random start
+order              each row's test first on the copy with no fault selected, then the eqy
+                   proofs and the rows of every unit whose unmutated runs passed; a unit with
+                   a failing one is listed as still to come and its rows have no verdict
+verdict            killed: the test fails (result line, assertion, ``+MAX_ERRORS=1`` or the
+                   bench's cycle watchdog); no verdict: build error, text not found, time-out,
+                   crash or a failing unmutated run
 survivor           needs an eqy proof run by the target (``dv/mutants/eqy/<id>.eqy``) or a
                    waiver with its reason, at most two; otherwise the target fails
 =================  ======================================================================
 
-Complete run at the end of the clean-clone CI run of commit a57a52c (``make mutants``, 8 jobs,
-867 s wall, 2,130 s CPU): 28 killed, 1 equivalent (M19, eqy), 1 waived (M08), 0 survived, 0
-without a verdict; the table's result column holds each row's verdict. The earlier runs of the
-day, below, are kept for their times.
+Last complete run (``make mutants MUT_JOBS=2``, commit c93490c, empty object cache, this machine
+at load 17): 28 killed, 1 equivalent (M19, eqy), 1 waived (M08), 0 survived, 0 without a
+verdict; 640 s wall, 878 s CPU (user + sys), of it the build 361 s; the table's result column
+holds each row's verdict. The longest runs: i2c_config with one access (unmutated 69 s, M25 67 s,
+to the first word written through the pins), M19 on ctx_ops (47 s, survives), ctx_ops unmutated
+(45 s) and M19's proof (47 s). On 2 cores that is about 8 minutes (estimated from the CPU time,
+not run on 2 cores), inside the 25-minute aim.
+
+Rows whose test moved, text unchanged (the cheapest test of the small bench that kills them):
+M11..M14 from the trl_pack unit bench (M12, M13 to smoke, M11, M14 to random_wide +XINGS=500, as
+smoke and random 1 give no partial round they change), M23 and M25 from the trl_i2c unit bench
+to i2c_config +I2C_ACCESSES=1 (smoke makes no I2C transfer; i2c_partial and i2c_spikes kill both
+too but run over 100 s unmutated), M22 from secded to ctx_upset_staging. The complete run before
+(clean-clone CI run of commit a57a52c, 8 jobs) gave the same verdicts in 867 s wall and 2,130 s
+CPU, 1,090 s of it the trl_i2c unit-bench build. The earlier runs of the day, below, are kept for
+their times.
 
 Results of 19 December (small build, seed 1): ``make mutants MUT_JOBS=2 MUT_BUILDS=1`` built the
 small schema copy of commit 9cf38c4 (925 s wall, 468 s CPU at -j2 on the loaded machine; front end
@@ -846,8 +861,3 @@ of the clear state flipped in a module CLEAR's step cycle; the checker followed 
 voted state). With the fix clear_upset passes (seed 1: 81 flips, VOTER_MISMATCH_CNT 81, 622
 frames, 0 mismatches; seed 2 too), as do ctx_wdog_force, ctx_clear_scrub and ctx_clear_offset
 (seed 1). 32 runs took 293 s CPU, the longest 58 s (secded).
-
-CI time, estimated from CPU time (not measured on an idle machine): the ``unit_i2c`` schema build
-took 1,082 s CPU (775 s wall), most of it one unity C++ file, so on 8 cores about 8 minutes with
-it as the longest path; on 2 cores about 26 minutes (the ``unit_pack_4`` build counted as the
-I2C one, not measured), over the 25-minute aim. Neither includes the M08 proof, which has no time yet (M19's proof counted at 219 s).

@@ -44,12 +44,12 @@ reference flow.
 
 ```
 make ci                 # what CI runs (.ci/run): lint, elab, model-test, formal, bench builds,
-                        # test list and unit benches (instrumented), coverage report
+                        # test list and unit benches (instrumented), coverage report, mutants
 make lint test elab     # without formal, coverage and mutants, one after the other
 make formal             # SymbiYosys proofs (in CI)
 make formal-ctx-long    # outside CI: the context store's two long proofs
 make coverage           # the test list (its runs are the coverage runs), unit coverage runs, report (in CI)
-make mutants            # outside CI this landing: the mutation table run on scratch copies
+make mutants            # the mutation table run on a scratch copy (in CI)
 make test-long          # outside CI: the large build's runs through the I2C pins (tests_long.txt)
 make synth              # outside CI: synthesis and the TMR check (SYN_BUILD=large|small, SYN_UNITS=...)
 make pnr                # outside CI: synthesis to routing per block (PNR_BLOCKS=BUILD.MODULE ...)
@@ -189,15 +189,41 @@ to `build/cov/holes.txt` (190 in that run, 30 of them in trl_ctx_check).
 
 ## Mutants
 
-`make mutants` (outside CI this landing, for the 2-core time budget): the 30 rows of
-`dv/mutants/mutants.tsv`, one-line RTL faults (deliberate test bugs) drawn once with shuf across
-the units, half in control logic, each applied to a scratch copy (one schema copy per bench, every
-fault behind its own `+MUTANT` select), its test run on it and on the unchanged copy. One complete
-run, at the end of this landing's clean-clone CI run (commit a57a52c, 8 jobs): **28 killed, 1
-equivalent (M19, eqy on all 1,531 partitions), 1 waived (M08: seg_lo of lanes 77..79 has no
-reader), 0 survived, 0 without a verdict**; 867 s wall (builds 640 s), 2,130 s CPU (builds 1,602 s,
-of which the trl_i2c unit-bench copy 1,090 s). M20 is killed by the new `clear_upset`, M24 by the
-new `ctx_read_reserved`, M23 and M25 by the trl_i2c unit bench.
+`make mutants` (in CI, after the coverage report): the 30 rows of `dv/mutants/mutants.tsv`,
+one-line RTL faults (deliberate test bugs) drawn once with shuf across the units, half in control
+logic. Every row runs on one scratch copy of the small top bench, every fault behind its own
+`+MUTANT` select, built without coverage at -O0. Each row's test first runs on that copy with no
+fault selected; then the proofs and the rows of every unit whose unmutated runs passed, with
+`+MAX_ERRORS=1` (a killed run ends at its first error). The target prints each row's verdict and the
+counts per unit, and fails on a survivor neither proved equivalent (eqy, `dv/mutants/eqy/`) nor
+waived (at most two), on a row without a verdict and on a unit whose unmutated run failed.
+
+Last complete run (`make mutants MUT_JOBS=2`, commit c93490c, this machine at load 17, empty object
+cache): **28 killed, 1 equivalent (M19, eqy), 1 waived (M08: seg_lo of lanes 77..79 has no
+reader), 0 survived, 0 without a verdict**; 640 s wall, 878 s CPU (user + sys of
+`/usr/bin/time -v`): schema build 361 s, runs and the proof 504 s.
+
+| unit | rows | verdicts |
+|---|---|---|
+| trl_in | 4 | 4 killed |
+| trl_mac | 4 | 3 killed, M08 waived |
+| trl_fmt | 2 | 2 killed |
+| trl_pack | 4 | 4 killed |
+| trl_fc | 4 | 4 killed |
+| trl_ctx | 4 | 3 killed, M19 equivalent |
+| trl_i2c | 4 | 4 killed |
+| trl_health | 4 | 4 killed |
+
+Units whose share is still to come: none.
+
+Against the earlier 2,130 s: the trl_pack and trl_i2c unit-bench copies are gone, as M11..M14,
+M23 and M25 moved to tests of the small top bench that kill them (random_wide, smoke,
+i2c_config with one access), and M22 from secded (72 s unmutated) to ctx_upset_staging (8 s); M19's
+proof joins the bits of each net into one partition (62 partitions, 47 s CPU, from 1,531 and
+235 s). The trl_i2c unit bench costs 1,090 s to build because every task of the bench and of the
+shared I2C controller is inlined into one process: 29 MB of C++ from 0.7 MB of source, 226 s of it
+in Verilator's optimizer (7 s at Verilator -O0, but its C++ then takes 270 s at -O0 and one run
+of seed 1 takes 298 s).
 
 ## CI time
 
@@ -214,10 +240,11 @@ beside the instrumented ones and `make mutants` at the end:
 | `make mutants` after it | 867 s; the whole run 4,088 s, 14,352 s of CPU |
 
 The C++ compile of each bench is bound by its largest output group, not by the core count. Since
-that run the unit benches run only on their instrumented builds and `make mutants` left `make ci`.
+that run the unit benches run only on their instrumented builds, and `make mutants` left `make ci`
+and came back at 878 s of CPU (Mutants).
 On 2 cores, from the CPU times above (not measured; `taskset -c 0,1` was not run): the run without
 the mutants and the plain unit benches is about 10,500 s of CPU, so about 90 minutes, inside the
-120-minute limit; with the mutants about 105. The half-hour aim is missed on 8 cores too (Known
+120-minute limit; with the mutants about 95. The half-hour aim is missed on 8 cores too (Known
 issues).
 
 ## Synthesis
@@ -390,8 +417,11 @@ Features not yet built or not yet run:
   name only; the packer's first-frame checks (pack_guarantee_free and the rest) were not rerun
   after the packer's stage proofs replaced them in CI.
 
-- `make mutants` is outside CI: its 2,130 s of CPU (about 18 minutes on 2 cores) would leave too
-  little of the 2-core budget; its one complete run passed (Mutants).
+- `make mutants` is in `make ci` (878 s of CPU, Mutants), but no whole `make ci` or clean-clone
+  `.ci/run` with it has been run yet.
+- Each unit's share of the 30 mutants is the draw's (4 rows, trl_fmt 2), not its size: by RTL lines
+  (neither blank nor comment) the 30 would give trl_ctx 11.5, trl_i2c 6.8, trl_pack 3.5, trl_mac
+  3.2, trl_in 1.7, trl_fc 1.4, trl_health 1.1, trl_fmt 0.7; the lines are not redrawn.
 - Coverage: trl_ctx is below 90 % (lines 88.4 %, branches 89.2 %), and 488 cover bins of the
   context and register crosses and the checkers' cover properties are neither hit nor excluded
   (not yet sorted); both are listed misses in `dv/cov/waivers.txt`.
