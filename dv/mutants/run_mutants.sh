@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Mutation run of dv/mutants/mutants.tsv on scratch copies (never rtl/): build, run each row's test, one
-# line per row and the count; fails unless every row is killed or proved equivalent, at most two waived.
+# line per row and the counts per unit; fails unless every row is killed, proved equivalent or waived (at
+# most two).
 set -u
 table=$1
 out=$(realpath -m "$2")
@@ -175,9 +176,9 @@ cpu() { cat "$@" 2>/dev/null | awk '{ s += $4 + $8 } END { printf "%.0f", s }'; 
 echo "wall: builds $build_time s, whole run $((SECONDS - start)) s ($jobs jobs, $builds builds side by side);" \
   "CPU: builds $(cpu $(ls "$out"/copies/*/time | grep -v /eqy_)) s, runs and proofs $(cpu "$out"/runs/*.time "$out"/copies/eqy_*/time) s"
 awk '{ n[$3]++; k[$3 " " tolower($1)]++ }
-     END { for (u in n) { line = "unit " u ": " n[u] " rows"
+     END { for (u in n) { line = "unit " u ": " n[u] (n[u] == 1 ? " row" : " rows")
                           for (s in k) if (index(s, u " ") == 1) line = line ", " k[s] " " substr(s, length(u) + 2)
                           print line } }' "$out/results.txt" | sort
-echo "units whose share is still to come: $(echo $waiting)${waiting:-none}"
+echo "units whose share is still to come:" ${waiting:-none}
 echo "mutants: $(n KILLED) killed, $(n EQUIVALENT) equivalent, $(n WAIVED) waived, $(n SURVIVED) survived, $(n NO-VERDICT) without a verdict"
 [ "$(n SURVIVED)" -eq 0 ] && [ "$(n NO-VERDICT)" -eq 0 ] && [ "$(n WAIVED)" -le 2 ]
