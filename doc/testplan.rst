@@ -817,12 +817,12 @@ survivor           needs an eqy proof run by the target (``dv/mutants/eqy/<id>.e
                    waiver with its reason, at most two; otherwise the target fails
 =================  ======================================================================
 
-Last complete run (``make mutants MUT_JOBS=2``, commit c93490c, empty object cache, this machine
-at load 17): 28 killed, 1 equivalent (M19, eqy), 1 waived (M08), 0 survived, 0 without a
-verdict; 640 s wall, 878 s CPU (user + sys), of it the build 361 s; the table's result column
-holds each row's verdict. The longest runs: i2c_config with one access (unmutated 69 s, M25 67 s,
+Last complete run (``make mutants MUT_JOBS=2``, commit 051e10e, empty object cache, this machine
+at load 21): 28 killed, 1 equivalent (M19, eqy), 1 waived (M08), 0 survived, 0 without a
+verdict; 690 s wall, 884 s CPU (user + sys), of it the build 382 s; the table's result column
+holds each row's verdict. The longest runs: i2c_config with one access (unmutated 71 s, M25 60 s,
 to the first word written through the pins), M19 on ctx_ops (47 s, survives), ctx_ops unmutated
-(45 s) and M19's proof (47 s). On 2 cores that is about 8 minutes (estimated from the CPU time,
+(46 s) and M19's proof (43 s). On 2 cores that is about 8 minutes (estimated from the CPU time,
 not run on 2 cores), inside the 25-minute aim.
 
 Rows whose test moved, text unchanged (the cheapest test of the small bench that kills them):

@@ -198,10 +198,10 @@ fault selected; then the proofs and the rows of every unit whose unmutated runs 
 counts per unit, and fails on a survivor neither proved equivalent (eqy, `dv/mutants/eqy/`) nor
 waived (at most two), on a row without a verdict and on a unit whose unmutated run failed.
 
-Last complete run (`make mutants MUT_JOBS=2`, commit c93490c, this machine at load 17, empty object
+Last complete run (`make mutants MUT_JOBS=2`, commit 051e10e, this machine at load 21, empty object
 cache): **28 killed, 1 equivalent (M19, eqy), 1 waived (M08: seg_lo of lanes 77..79 has no
-reader), 0 survived, 0 without a verdict**; 640 s wall, 878 s CPU (user + sys of
-`/usr/bin/time -v`): schema build 361 s, runs and the proof 504 s.
+reader), 0 survived, 0 without a verdict**; 690 s wall, 884 s CPU (user + sys of
+`/usr/bin/time -v`): schema build 382 s, runs and the proof 489 s.
 
 | unit | rows | verdicts |
 |---|---|---|
@@ -219,7 +219,7 @@ Units whose share is still to come: none.
 Against the earlier 2,130 s: the trl_pack and trl_i2c unit-bench copies are gone, as M11..M14,
 M23 and M25 moved to tests of the small top bench that kill them (random_wide, smoke,
 i2c_config with one access), and M22 from secded (72 s unmutated) to ctx_upset_staging (8 s); M19's
-proof joins the bits of each net into one partition (62 partitions, 47 s CPU, from 1,531 and
+proof joins the bits of each net into one partition (62 partitions, 43 s CPU, from 1,531 and
 235 s). The trl_i2c unit bench costs 1,090 s to build because every task of the bench and of the
 shared I2C controller is inlined into one process: 29 MB of C++ from 0.7 MB of source, 226 s of it
 in Verilator's optimizer (7 s at Verilator -O0, but its C++ then takes 270 s at -O0 and one run
@@ -241,7 +241,7 @@ beside the instrumented ones and `make mutants` at the end:
 
 The C++ compile of each bench is bound by its largest output group, not by the core count. Since
 that run the unit benches run only on their instrumented builds, and `make mutants` left `make ci`
-and came back at 878 s of CPU (Mutants).
+and came back at 884 s of CPU (Mutants).
 On 2 cores, from the CPU times above (not measured; `taskset -c 0,1` was not run): the run without
 the mutants and the plain unit benches is about 10,500 s of CPU, so about 90 minutes, inside the
 120-minute limit; with the mutants about 95. The half-hour aim is missed on 8 cores too (Known
@@ -417,7 +417,7 @@ Features not yet built or not yet run:
   name only; the packer's first-frame checks (pack_guarantee_free and the rest) were not rerun
   after the packer's stage proofs replaced them in CI.
 
-- `make mutants` is in `make ci` (878 s of CPU, Mutants), but no whole `make ci` or clean-clone
+- `make mutants` is in `make ci` (884 s of CPU, Mutants), but no whole `make ci` or clean-clone
   `.ci/run` with it has been run yet.
 - Each unit's share of the 30 mutants is the draw's (4 rows, trl_fmt 2), not its size: by RTL lines
   (neither blank nor comment) the 30 would give trl_ctx 11.5, trl_i2c 6.8, trl_pack 3.5, trl_mac
