@@ -350,6 +350,30 @@ ctx_read_reserved   both   reads of reserved context addresses (window word 180 
                            with data 0, ERR_CODE captures code and address
 cover_ctx           both   random commands (some refused), staging by backdoor, random fast
                            commands with LINK_RESET, flips, releases while IDLE: the COVER cross
+ctx_cov_range       small  one range rule broken per image, each kind once (weight -32, slot 4,
+                           reserved bits of words 0..16, row 9 word 0, lanes 76..79, biases
+                           out of range, reserved bits of parameter words 8 and 9):
+                           CHECK_RANGE; with a wrong STAGE_CRC: CHECK_CRC; with an
+                           uncorrectable word too: CHECK_UNCORR; every limit at its edge passes
+                           (ARMED), then ABORT
+ctx_cov_checking    small  staging word made uncorrectable on (k+1, 9), the pass's row 9:
+                           CHECK_UNCORR; just after the pass read row 0: the model's
+                           ABORT_UNCORR; ABORT in CHECKING; ABORT on (k+2, 9) after a failed
+                           and a passed check: LOADING, ABORT_CMD, ERR_CODE keeps the check's
+                           code
+ctx_cov_cmds        small  refused CTX_CMD, STAGE_CRC and STAGE_WIN writes in IDLE, while the
+                           STAGE zeroing is busy, in CHECKING, ARMED, SWAP, COPY and RETURN;
+                           QUARANTINE of the target in SWAP (commit runs on, CLEAR of it refused
+                           until IDLE, then done)
+ctx_cov_poison      small  a double flip into staging in SWAP, COPY and RETURN: POISON_SWAPPED
+                           (RESULT, ERR_CODE); quarantine as the model gives (a listed known
+                           failure: RESULT before IDLE)
+ctx_cov_wdog        small  two copies of ``u_clear.u_state`` forced to no state and to WAIT:
+                           CLEAR_BUSY 0 after 32 crossings, CLEAR_DONE 0, WDOG_LAST 2 (against
+                           the Watchdogs table; the model has no call for it);
+                           ``u_commit.u_state`` forced to SWAP, COPY, RETURN (IDLE after 24,
+                           target quarantined) and ARMED (LOADING after ORBIT_LEN + 16, RESULT
+                           WATCHDOG); then a commit
 ==================  =====  ======================================================================
 
 I2C tests
@@ -579,7 +603,8 @@ points, when a cover-group bin or a cover property is neither hit nor excluded, 
 list or a unit run left no coverage file, or on an unparsed report line. Exclusions:
 ``dv/cov/cov_waivers.vlt`` (read by every instrumented build) turns coverage off for the bodies
 of constant functions, which run only at elaboration (``map_cell``, the ``trl_mac_l2`` lane and
-neuron maps, ``lcm_upto``, ``share_table``, ``div6_exact``, ``cnt_addr``), and for the deficit
+neuron maps, ``lcm_upto``, ``share_table``, ``div6_exact``, ``cnt_addr``, the ``trl_ctx_check``
+CRC and range-mask tables), and for the deficit
 clamps of ``trl_pack_alloc``, which the Packer section's bound keeps out of reach; cover bins
 that cannot occur are listed in ``dv/cov/waivers.txt``, one pattern per line with its reason
 from the specification. No ``coverage_off`` comment is in ``rtl/``. The
