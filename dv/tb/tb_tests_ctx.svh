@@ -32,6 +32,10 @@ covergroup cg_ctx_t with function sample (int state, int target, int fc, bit cle
   ctx: cross st, tg, fcc, clr, tr;
 endgroup
 cg_ctx_t cg_ctx = new;
+// Frames of aligned crossings [cov_off_from, cov_off_to) are not sampled: a forced commit state
+// (Test access) is none the FSM reaches, and the cross's exclusions say so.
+int cov_off_from = 0;
+int cov_off_to = 0;
 
 function automatic void cover_sample(input int t, input int train);
   int unsigned sts;
@@ -45,7 +49,7 @@ function automatic void cover_sample(input int t, input int train);
   cs  = int'(sts & 7);
   fcc = fc_class_at.exists(t) ? fc_class_at[t] : 0;
   fc_class_at.delete(t);
-  if (cs >= COV_STATES) return;
+  if (cs >= COV_STATES || (t >= cov_off_from && t < cov_off_to)) return;
   tm = int'((sts >> CTXS_TARGET_LSB) & 15);
   if (tm >= NUM_MODULES) tm = 0;
   trl_model_frame_info(t, tm, info);

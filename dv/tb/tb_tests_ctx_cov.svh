@@ -390,8 +390,9 @@ task automatic test_ctx_cov_cmds();
 endtask
 
 // ================================================================ uncorrectable staging after SWAP
-// A double flip in a staging word (context backdoor) in SWAP, COPY and RETURN: POISON_SWAPPED
-// with ERR_CODE at CTX_CMD; the commit runs to IDLE. Quarantine and frames from the model.
+// A double flip in a staging word (context backdoor) in SWAP, COPY (a row the copy reads after it)
+// and RETURN: POISON_SWAPPED with ERR_CODE at CTX_CMD; the commit runs to IDLE. Quarantine and
+// frames from the model.
 task automatic test_ctx_cov_poison();
   /*verilator no_inline_task*/
   int unsigned img[CTX_IMAGE_WORDS];
@@ -402,6 +403,7 @@ task automatic test_ctx_cov_poison();
   int j;
   int w;
   int fx;
+  int p;
   string names[3] = '{"SWAP", "COPY", "RETURN"};
   orbit_setup(16);
   m = lcg_range(rng, 0, NUM_MODULES - 1);
@@ -411,8 +413,11 @@ task automatic test_ctx_cov_poison();
     stage_fill(img, 0);
     commit_at(m, commit_xing_for(1), k, j);
     fx = (c == 0) ? j + 1 : (c == 1) ? j + 4 : j + 7;
-    run_to(fx, lcg_range(rng, 1, 9));
-    w = lcg_range(rng, 0, CTX_IMAGE_WORDS - 1);
+    p  = lcg_range(rng, 1, 9);
+    run_to(fx, p);  // lands in (fx, p - 1)
+    // COPY: a row read from then on, so the copy takes the raw word (Commit, SWAP, COPY, RETURN)
+    w = (c == 1) ? CTX_WORDS * lcg_range(rng, p - 1, 8) + lcg_range(rng, 0, CTX_WORDS - 1)
+        : lcg_range(rng, 0, CTX_IMAGE_WORDS - 1);
     bank_flip(STAGING_BANK, w, CODEWORD_BITS'(3) << lcg_range(rng, 0, DATA_BITS - 2));
     commit_finish(m, k, j, SPEC_POISON_SWAPPED, $sformatf("ctx_cov_poison in %s", names[c]));
     read_quar(q);
@@ -481,6 +486,8 @@ task automatic test_ctx_cov_wdog();
   end
   m = lcg_range(rng, 0, NUM_MODULES - 1);
   make_image(32'h5500, -1, img);
+  cov_off_from = xing;
+  cov_off_to = 1 << 30;
   foreach (forced[c]) begin
     stage_open(m);
     stage_fill(img, 0);
@@ -517,6 +524,7 @@ task automatic test_ctx_cov_wdog();
     reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
     reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
   end
+  cov_off_to = xing + 1;
   ctx_cmd(CTX_OP_ABORT, 0, 0);
   run_xings(2);
   stage_open(m);
