@@ -296,7 +296,7 @@ endtask
 
 // IDLE; LOADING while the STAGE zeroing is busy (crossing s + 1); CHECKING (crossings k + 1,
 // k + 2); ARMED; SWAP (j + 1 .. j + 3), COPY (j + 4, j + 5), RETURN (j + 6 .. j + 9): two
-// refused requests a crossing on phases 2 and 6, ABORT refused from SWAP on. QUARANTINE of the
+// refused requests a crossing on phases 1 and 6, ABORT refused from SWAP on. QUARANTINE of the
 // target in SWAP is accepted and does not stop the commit; CLEAR of it is refused until IDLE,
 // then accepted. Staging by backdoor; module state at the start.
 task automatic test_ctx_cov_cmds();
