@@ -1641,7 +1641,8 @@ static void commit_transition(int k, int t) {
       int age = k - st->swap_step;
       int m = st->swap_module;
       if (uncorr_staging && !st->poison_swapped) {
-        st->poison_swapped = 1;
+        st->poison_swapped = 1;  /* recorded when seen (Commit results and errors) */
+        set_result(ERR_POISON_SWAPPED, k);
         async_error(ERR_POISON_SWAPPED, ADDR_CTX_CMD, t, 0);
       }
       if (st->state == CS_SWAP && age >= SWAP_COPY_STEPS) {
