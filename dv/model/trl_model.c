@@ -68,12 +68,14 @@ enum {
 #define ADDR_CTX_CMD 0x0080u
 #define ADDR_WDOG_LAST 0x02D4u
 #define WDOG_ID_COMMIT 1u
+#define WDOG_ID_PHASE 4u
 #define WDOG_ID_I2C 5u
 
 enum {
   ERRS_REG = 0,
   ERRS_FC = 1,
   ERRS_FRAME = 2,
+  ERRS_VOTER = 3,
   ERRS_UNCORR = 4,
   ERRS_COMMIT = 5,
   ERRS_WDOG = 6,
@@ -766,6 +768,8 @@ enum {
   CN_ERR_COMMIT,
   CN_ERR_WDOG,
   CN_ERR_I2C,  /* ERR_STATUS.I2C: partial word, I2C time-out */
+  CN_VOTER,    /* VOTER_MISMATCH_CNT: only the two-copy phase force of a restart */
+  CN_ERR_VOTER,
   CN_ERR_CODE, /* event log only: async captures into ERR_CODE */
   CN_COUNT
 };
@@ -859,6 +863,8 @@ typedef struct {
 
   int bc;
   int steps_done;   /* newest step applied */
+  int frozen_lo;    /* phase restart: edges in [frozen_lo, frozen_hi] make no step */
+  int frozen_hi;
   int done_t;       /* newest cycle fully processed */
   int stepped_t;    /* newest cycle whose deposits and step are done */
 
@@ -898,6 +904,7 @@ enum {
   W_HELD,    /* staging zeroing held by a module clear from step until IDLE at end */
   W_RESULT,  /* RESULT after a SWAP..RETURN trip, until the next result at end */
   W_FORCE,   /* commit state forced at cycle step to index; end = the step it was left */
+  W_RESTART, /* phase restart in crossing step with a clear busy on bank index, until end */
 };
 
 typedef struct {
@@ -917,6 +924,9 @@ typedef struct {
   int ready;
   build_t build;
   int locked;
+  int epoch;      /* internal crossing of the present lock's crossing 0 (phase restarts) */
+  int cut_xing;   /* internal crossing of the last forced phase, its arrivals seen to cut_phase */
+  int cut_phase;
   int newest;  /* newest crossing given */
   int now_t;   /* newest cycle given */
 
@@ -984,6 +994,9 @@ typedef struct {
 
 static model_t model;
 
+/* A crossing number of the present lock to the model's own, which runs on across restarts. */
+static int ix(int xing) { return xing < 0 ? xing : xing + model.epoch; }
+
 static build_t pack_build;
 static pack_state_t pack_alone;
 static int pack_ready;
@@ -1017,6 +1030,8 @@ static void store_reset(void) {
   st->swap_module = -1;
   st->check_step = -1000;
   st->steps_done = -1;
+  st->frozen_lo = -1;
+  st->frozen_hi = -2;
   for (int b = 0; b < MAX_BANKS; b++) {
     for (int r = 0; r < CTX_ROWS; r++) st->row_found_t[b][r] = -100;
   }
@@ -1040,6 +1055,7 @@ void trl_model_reset(int num_modules) {
   model.build = make_build(num_modules);
   model.newest = -1;
   model.now_t = -1;
+  model.cut_xing = -1;
   for (int i = 0; i < RING; i++) {
     model.fc[i].tag = -1;
     model.result[i].tag = -1;
@@ -1076,6 +1092,7 @@ static void warn_late(const char *what, int xing) {
 void trl_model_module_state(int xing, int module, int quarantined, int sel_staging) {
   ensure_ready();
   if (module < 0 || module >= model.build.modules) return;
+  xing = ix(xing);
   warn_late("module state", xing);
   if (xing <= model.st.steps_done) {
     fprintf(stderr, "trl_model: module state for crossing %d after step %d, applied at the next\n",
@@ -1095,6 +1112,7 @@ void trl_model_module_state(int xing, int module, int quarantined, int sel_stagi
 
 void trl_model_commit_target(int xing, int module) {
   ensure_ready();
+  xing = ix(xing);
   warn_late("commit target", xing);
   if (xing <= model.st.steps_done) xing = model.st.steps_done + 1;
   GROW(model.target, model.target_n, model.target_cap, target_ev_t);
@@ -1113,7 +1131,7 @@ void trl_model_commit_force(int xing, int phase, int state) {
   ensure_ready();
   if (!model.locked) return;  /* no steps before the lock */
   store_t *st = &model.st;
-  int t = 10 * xing + phase;
+  int t = 10 * ix(xing) + phase;
   if (t < st->stepped_t || (t == st->stepped_t && t % 10 == 0)) {
     fprintf(stderr, "trl_model: commit state forced at cycle %d after the model began cycle %d\n", t,
             st->stepped_t);
@@ -1236,6 +1254,7 @@ static void add_deposit(int t, int bank, int word, unsigned long long mask, cons
 void trl_model_bank_load_at(int xing, int bank, const unsigned int *data) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules) return;
+  if (model.locked) xing = ix(xing);
   if (model.locked) warn_late("bank load", xing);
   int t = (!model.locked && xing <= 0) ? -1 : 10 * xing;
   add_deposit(t, bank, -1, 0, data, 1);
@@ -1243,19 +1262,19 @@ void trl_model_bank_load_at(int xing, int bank, const unsigned int *data) {
 
 void trl_model_bank_load(int bank, const unsigned int *data) {
   ensure_ready();
-  trl_model_bank_load_at(model.locked ? model.newest : -1, bank, data);
+  trl_model_bank_load_at(model.locked ? model.newest - model.epoch : -1, bank, data);
 }
 
 void trl_model_bank_flip_at(int xing, int phase, int bank, int word, unsigned long long mask39) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
-  add_deposit(10 * xing + phase, bank, word, mask39, NULL, 0);
+  add_deposit(10 * ix(xing) + phase, bank, word, mask39, NULL, 0);
 }
 
 void trl_model_bank_flip(int xing, int bank, int word, unsigned long long mask39) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
-  add_deposit(10 * xing, bank, word, mask39, NULL, 1);
+  add_deposit(10 * ix(xing), bank, word, mask39, NULL, 1);
 }
 
 /* ------------------------------------------------------------------ context store: events */
@@ -1724,7 +1743,7 @@ static void store_step(int k, int t) {
   int code = (model.fc[k % RING].tag == k) ? model.fc[k % RING].code : -1;
   if (code == FC_BCR) {
     st->bc = (int)cfg->bcr_value;
-  } else if (k == 0) {
+  } else if (k == model.epoch) {
     st->bc = 0;
   } else {
     st->bc = ((unsigned)st->bc + 1u >= cfg->orbit_len) ? 0 : st->bc + 1;
@@ -1907,7 +1926,9 @@ static void store_boundary(int x) {
         open_close(&st->cnt_open[CN_UNCORR + w->reg.index], 10 * x);
         break;
       case R_WDOG_TRIP_CNT: st->live[CN_WDOG_TRIP] = 0; break;
+      case R_VOTER_MISMATCH_CNT: st->live[CN_VOTER] = 0; break;
       case R_ERR_STATUS:
+        if ((w->data >> ERRS_VOTER) & 1u) st->live[CN_ERR_VOTER] = 0;
         if ((w->data >> ERRS_UNCORR) & 1u) {
           st->live[CN_ERR_UNCORR] = 0;
           open_close(&st->cnt_open[CN_ERR_UNCORR], 10 * x);
@@ -1938,6 +1959,27 @@ static void apply_force(int value, int t) {
   status_update(t);
 }
 
+/* An edge with no step (the forced phase and the unlocked cycles up to the relocking strobe):
+ * the FSMs hold, so their step anchors move on by one; frame k's state is the one held. */
+static void store_freeze(int k, int t) {
+  store_t *st = &model.st;
+  st->check_step++;
+  st->armed_step++;
+  st->swap_step++;
+  st->wd_entry++;
+  if (st->eng.busy_kind != CL_NONE && st->eng.start > t) st->eng.start += CYCLES_PER_XING;
+  step_state_t *s = &model.steps[k % RING];
+  fill_view(&s->cmd_view, st->quarantined, clear_busy());
+  s->full_view = s->cmd_view;
+  s->tag = k;
+  memcpy(s->quarantined, st->quarantined, sizeof(s->quarantined));
+  memcpy(s->sel, st->sel, sizeof(s->sel));
+  s->target = st->commit_target;
+  s->bc = st->bc;
+  s->status = st->status_now;
+  st->steps_done = k;
+}
+
 /* Deposits during t, the crossing boundary and the step of the edge ending t. */
 static void store_begin(int t) {
   store_t *st = &model.st;
@@ -1956,7 +1998,10 @@ static void store_begin(int t) {
   while (model.force_next < model.force_n && model.force[model.force_next].t <= t) {
     apply_force(model.force[model.force_next++].state, t);
   }
-  if (t % 10 == 0 && t >= 10) store_step(t / 10 - 1, t);
+  if (t % 10 == 0 && t >= 10) {
+    if (t >= st->frozen_lo && t <= st->frozen_hi) store_freeze(t / 10 - 1, t);
+    else store_step(t / 10 - 1, t);
+  }
   st->stepped_t = t;
 }
 
@@ -2017,7 +2062,7 @@ static void process_one(int k) {
       for (int c = 0; c < NUM_CELLS; c++) {
         codes[c] = (int)((cfg->test_pattern[c / 3] >> (9 * (c % 3))) & 0x1FFu);
       }
-    } else if (arrival >= 0 && model.arrival[m][arrival % RING].tag == arrival) {
+    } else if (arrival >= model.epoch && model.arrival[m][arrival % RING].tag == arrival) {
       memcpy(codes, model.arrival[m][arrival % RING].codes, sizeof(codes));
     } else {
       memset(codes, 0, sizeof(codes));  /* slot never written, or every beat missing */
@@ -2072,9 +2117,12 @@ static void finalize_one(int c) {
   while (model.fin_next < model.wlog_n && model.wlog[model.fin_next].in_force < c) {
     counter_clear(&model.wlog[model.fin_next++]);
   }
+  /* a crossing cut by a forced phase: only the beats before it were seen */
+  int seen = (c == model.cut_xing && model.cut_phase < NUM_BEATS) ? (1 << model.cut_phase) - 1 : 0xFF;
   for (int m = 0; m < b->modules; m++) {
     const arrival_t *a = &model.arrival[m][c % RING];
-    if (a->tag != c || (a->mask & 0xFF) != 0xFF) {
+    int missing = (a->tag != c) ? seen : ~a->mask & seen;
+    if (missing) {
       model.frame_err_cnt[m] = sat_add(model.frame_err_cnt[m], 1);
       model.sticky_frame = 1;
     }
@@ -2129,6 +2177,7 @@ static fc_slot_t *fc_slot(int xing) {
 void trl_model_fc(int xing, int code) {
   ensure_ready();
   if (xing < 0) return;
+  xing = ix(xing);
   model.locked = 1;
   advance_time(xing);
   warn_late("fast command", xing);
@@ -2141,6 +2190,7 @@ void trl_model_fc(int xing, int code) {
 void trl_model_fc_offphase(int xing) {
   ensure_ready();
   if (!model.locked || xing < 0) return;
+  xing = ix(xing);
   advance_time(xing);
   fc_slot(xing)->offphase++;
 }
@@ -2148,6 +2198,7 @@ void trl_model_fc_offphase(int xing) {
 void trl_model_input(int xing, int module, const int *codes, int valid_mask) {
   ensure_ready();
   if (!model.locked || xing < 0 || module < 0 || module >= model.build.modules) return;
+  xing = ix(xing);
   advance_time(xing);
   if (xing <= model.finalized) {
     fprintf(stderr, "trl_model: input of crossing %d given after it was counted\n", xing);
@@ -2163,6 +2214,7 @@ void trl_model_input(int xing, int module, const int *codes, int valid_mask) {
 static const result_t *result_of(int xing) {
   ensure_ready();
   if (!model.locked || xing < 0) return NULL;
+  xing = ix(xing);
   advance_time(xing);
   process_upto(xing);
   const result_t *res = &model.result[xing % RING];
@@ -2214,6 +2266,7 @@ void trl_model_frame_info(int xing, int module, int *info) {
 unsigned int trl_model_ctx_status_at(int step) {
   ensure_ready();
   if (!model.locked || step < 0) return model.st.status_now;
+  step = ix(step);
   store_to(10 * (step + 1), 0);
   const step_state_t *s = &model.steps[step % RING];
   return s->tag == step ? s->status : 0;
@@ -2225,7 +2278,7 @@ int trl_model_last_swap(int *module) {
   for (int i = model.win_n - 1; i >= 0; i--) {
     if (model.win[i].kind == 0) {
       *module = model.win[i].index;
-      return model.win[i].step;
+      return model.win[i].step - model.epoch;
     }
   }
   *module = -1;
@@ -2238,6 +2291,7 @@ int trl_model_last_swap(int *module) {
 static int bus_crossing(int xing) {
   if (!model.locked) return -1;
   if (xing < 0) xing = 0;
+  xing = ix(xing);
   advance_time(xing);
   return xing;
 }
@@ -2365,7 +2419,8 @@ static unsigned err_status_now(int x) {
   }
   const unsigned *snap = model.st.snap;
   return ((unsigned)model.sticky_reg << ERRS_REG) | ((unsigned)model.sticky_fc << ERRS_FC) |
-         ((unsigned)model.sticky_frame << ERRS_FRAME) | (snap[CN_ERR_UNCORR] << ERRS_UNCORR) |
+         ((unsigned)model.sticky_frame << ERRS_FRAME) | (snap[CN_ERR_VOTER] << ERRS_VOTER) |
+         (snap[CN_ERR_UNCORR] << ERRS_UNCORR) |
          (snap[CN_ERR_COMMIT] << ERRS_COMMIT) | (snap[CN_ERR_WDOG] << ERRS_WDOG) |
          (snap[CN_ERR_I2C] << ERRS_I2C);
 }
@@ -2413,7 +2468,7 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
     case R_FC_CODE_ERR_CNT: value = model.fc_code_err_cnt; break;
     case R_FC_PHASE_ERR_CNT: value = model.fc_phase_err_cnt; break;
     case R_TRAIN_DROP_CNT: value = model.train_drop_cnt; break;
-    case R_VOTER_MISMATCH_CNT: value = 0; break;  /* no upsets in the model */
+    case R_VOTER_MISMATCH_CNT: value = st->snap[CN_VOTER]; break;  /* restarts only, no upsets */
     case R_CAL: value = cfg->cal[r.index][r.cell]; break;
     case R_CTX_CMD: value = 0; break;
     case R_CTX_STATUS: value = st->status_now; break;
@@ -2461,6 +2516,60 @@ void trl_model_i2c_event(int xing, int phase, int slack, int code, int addr) {
     model.err_code_async = 1;
     note_event(CN_ERR_CODE, t, t + slack);
   }
+}
+
+/* Test access, phase restart (Timing, Phase restart): two copies of the phase counter forced
+ * outside 0..9 on cycle (xing, phase) of the present lock. */
+void trl_model_phase_restart(int xing, int phase) {
+  ensure_ready();
+  if (!model.locked || xing < 0 || phase < 0 || phase >= CYCLES_PER_XING) {
+    fprintf(stderr, "trl_model: phase restart on (%d, %d) outside a lock ignored\n", xing, phase);
+    return;
+  }
+  store_t *st = &model.st;
+  int k = ix(xing);
+  int t = 10 * k + phase;
+  advance_time(k);
+  if (st->done_t >= t) {
+    fprintf(stderr, "trl_model: phase restart at cycle %d after cycle %d was run\n", t, st->done_t);
+  }
+  /* D and s as left by every frame allocated (phase 6 of crossing f + 5) before the forced cycle */
+  int last_kept = k - (phase > 6 ? 5 : 6);
+  if (model.processed > last_kept) {
+    fprintf(stderr, "trl_model: frame %d was asked for before the restart that drops it\n",
+            model.processed);
+  }
+  process_upto(last_kept);
+  store_to(t - 1, 1);
+  /* the phase watchdog, id 4 */
+  async_error(ERR_WATCHDOG, ADDR_WDOG_LAST, t, CYCLES_PER_XING);
+  st->live[CN_WDOG_TRIP] = sat_add(st->live[CN_WDOG_TRIP], 1);
+  note_event(CN_WDOG_TRIP, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
+  st->live[CN_WDOG_LAST] = WDOG_ID_PHASE;
+  note_event(CN_WDOG_LAST, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
+  /* two copies against the third for one cycle: one voter mismatch */
+  st->live[CN_VOTER] = sat_add(st->live[CN_VOTER], 1);
+  note_event(CN_VOTER, t, t + CYCLES_PER_XING);
+  sticky_event(CN_ERR_VOTER, t, t + CYCLES_PER_XING);
+  /* rows of a busy clear meet the unlocked cycles: its flags and words open to step 1 */
+  if (clear_busy()) add_window(W_RESTART, k, st->eng.bank)->end = k + 3;
+  /* no step from the forced cycle's edge to the relocking strobe's */
+  st->frozen_lo = t;
+  st->frozen_hi = 10 * (k + 1);
+  /* a strobe on the forced cycle is ignored; crossing k's arrivals are cut there */
+  if (phase == 0 && model.fc[k % RING].tag == k) model.fc[k % RING].code = -1;
+  model.cut_xing = k;
+  model.cut_phase = phase;
+  /* a pending write commits on the next cycle, as before a lock */
+  for (size_t i = 0; i < model.wlog_n; i++) {
+    if (model.wlog[i].in_force > k) model.wlog[i].in_force = k;
+  }
+  if (model.last_write > k) model.last_write = k;
+  /* frames in flight dropped, training window restarted; the next strobe is crossing 0 */
+  model.processed = k;
+  model.train_left = 0;
+  model.epoch = k + 1;
+  model.locked = 0;
 }
 
 int trl_model_alarm(int xing) {
@@ -2534,7 +2643,7 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
   ensure_ready();
   if (!model.locked) return 0xFFFFFFFFu;
   const build_t *b = &model.build;
-  int x = xing < 0 ? 0 : xing;
+  int x = ix(xing < 0 ? 0 : xing);
   int t = 10 * x + phase;
   int upto = t + 13 < model.now_t ? t + 13 : model.now_t;
   store_to(upto, 1);
@@ -2551,6 +2660,7 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       if (held_window(x)) care &= ~(ST_STATE | ST_TARGET | ST_RESULT | ST_CLEAR_BUSY);
       if (window_at(W_RESULT, x, 0, 1, -1)) care &= ~ST_RESULT;
       if (window_at(W_FORCE, x, 0, 1, CS_NO_STATE)) care &= ~ST_STATE;
+      if (window_at(W_RESTART, x, 0, 0, -1)) care &= ~ST_CLEAR_FLAGS;
       break;
     case R_STAGE_CRC:
       for (int i = 0; i < CHG_LOG; i++) {
@@ -2564,6 +2674,7 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       care &= ~word_diff_in(r.index, r.cell, t - 2, t + 9);
       if (open_in(&model.st.word_open[r.index][r.cell], t - 2, t + 9)) care = 0;
       if (r.index == b->modules && held_window(x)) care = 0;
+      if (window_at(W_RESTART, x, 0, 0, r.index)) care = 0;
       break;
     case R_CORR_CNT:
       if (event_in(CN_CORR + r.index, lo, hi) || cnt_open_at(CN_CORR + r.index, x)) care = 0;
@@ -2576,6 +2687,9 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
     case R_WDOG_TRIP_CNT:
       if (event_in(CN_WDOG_TRIP, lo, hi)) care = 0;
       break;
+    case R_VOTER_MISMATCH_CNT:
+      if (event_in(CN_VOTER, lo, hi)) care = 0;
+      break;
     case R_WDOG_LAST:
       if (event_in(CN_WDOG_LAST, lo, hi)) care = 0;
       break;
@@ -2586,6 +2700,7 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       if (event_in(CN_ERR_COMMIT, lo, hi)) care &= ~(1u << ERRS_COMMIT);
       if (event_in(CN_ERR_WDOG, lo, hi)) care &= ~(1u << ERRS_WDOG);
       if (event_in(CN_ERR_I2C, lo, hi)) care &= ~(1u << ERRS_I2C);
+      if (event_in(CN_ERR_VOTER, lo, hi)) care &= ~(1u << ERRS_VOTER);
       break;
     case R_ERR_CODE:
       if (model.err_code_open || event_in(CN_ERR_CODE, lo, hi)) care = 0;
@@ -2615,7 +2730,7 @@ int trl_model_write_settled(int xing, int phase, int addr, unsigned int data) {
   ensure_ready();
   if (!model.locked) return 1;  /* no context write is accepted before the lock */
   const build_t *b = &model.build;
-  int x = xing < 0 ? 0 : xing;
+  int x = ix(xing < 0 ? 0 : xing);
   int t = 10 * x + phase;
   store_to(t, 0);
   reg_t r = decode_addr(addr, b->modules);

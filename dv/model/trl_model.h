@@ -236,6 +236,20 @@ int trl_model_last_swap(int *module);
  * after a SWAP..RETURN trip (the table names WATCHDOG only for CHECKING and ARMED). */
 void trl_model_commit_force(int xing, int phase, int state);
 
+/* Test access, phase restart: two copies of the phase counter forced outside 0..9 on cycle
+ * (xing, phase), given right after that cycle is driven and before any call of a later cycle.
+ * Restarted: crossing count (the next trl_model_fc is crossing 0 of the new lock), ring (arrivals
+ * of the old count read as zero codes), BC, training window; frames whose allocation (phase 6
+ * of crossing t + 5) is not before the forced cycle are dropped. Kept: configuration (a pending
+ * write commits at once), banks, module state, commit and clear FSMs (no step from the forced
+ * cycle's edge to the relocking strobe's; their step counts hold), counters and status,
+ * packer D and s. The trip: WDOG_LAST 4, WDOG_TRIP_CNT + 1, ERR_STATUS.WDOG, ERR_CODE WATCHDOG
+ * at 0x02D4 if 0; the forced copies: VOTER_MISMATCH_CNT + 1, ERR_STATUS.VOTER. A strobe on the
+ * forced cycle is ignored and crossing xing's beats from phase on are not seen (no count); an
+ * off-phase strobe must not be given on that cycle. Left open: CTX_STATUS clear flags and the
+ * words of a bank whose clear is busy at the force, to step 1 of the new lock. */
+void trl_model_phase_restart(int xing, int phase);
+
 #ifdef __cplusplus
 }
 #endif

@@ -1740,6 +1740,144 @@ static void test_ctx_held(void) {
         "held zeroing: IDLE and COMMITTED once the engine is free, exact after");
 }
 
+/* ------------------------------------------------------------------ phase restart */
+
+#define A_FC_STATUS 0x0020
+#define A_FRAME_ERR_CNT(m) (0x0200 + 4 * (m))
+#define A_VOTER_MISMATCH_CNT 0x02CC
+#define RESTART_XING 30
+
+/* Every latent 25 in every module: all four overloaded, two quanta a crossing, so D moves in
+ * every frame; module 1's latent 0 also follows cell 0 (cx_codes1). */
+static void busy_net(net_t *net) {
+  memset(net, 0, sizeof(*net));
+  net->w1[0][0] = 3;
+  net->bias[0] = 5;
+  net->shift_l1 = 1;
+  net->w2[0][0] = 2;
+  for (int n = 0; n < NUM_LATENTS; n++) net->bias[4 + n] = 100;
+  net->shift_l2 = 2;
+  net->threshold = 1;
+}
+
+/* Lock, ALIGN_DELAY[1] = 2, all released, LINK_RESET at 28 (training through the force), then
+ * the phase forced on (RESTART_XING, phase) with module 2 missing beat beat_missing there. */
+static void restart_run(int phase, int beat_missing, int *d_kept) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  busy_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  cx_codes1 = 1;
+  for (int b = 0; b < N4; b++) trl_model_bank_load(b, image);
+  trl_model_reg_write(-1, 0, A_ALIGN_DELAY(1), 2);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 0, 0);
+  cx_to(28);
+  trl_model_fc(28, 0x55);
+  cx_to(RESTART_XING);
+  int zero[NUM_CELLS];
+  memset(zero, 0, sizeof(zero));
+  trl_model_input(RESTART_XING, 2, zero, 0xFF & ~(1 << beat_missing));
+  trl_model_deficits(RESTART_XING - (phase > 6 ? 5 : 6), d_kept);
+  trl_model_phase_restart(RESTART_XING, phase);
+  cx = -1;
+}
+
+static void test_phase_restart(void) {
+  int d24[MAX_MODULES] = {0}, d25[MAX_MODULES] = {0}, d[MAX_MODULES] = {0};
+  unsigned words[MAX_WORDS];
+  /* forced on phase 6: frame 24 (allocated on (29, 6)) is the last kept; frame 0 all header
+   * only, so D after it is D after frame 24 */
+  restart_run(6, 7, d24);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 1, 0);
+  for (int m = 0; m < N4; m++) trl_model_module_state(1, m, 0, 0);
+  cx_to(6);
+  check(trl_model_frame(0, words) == 0, "phase restart: training window restarted");
+  trl_model_deficits(0, d);
+  check(memcmp(d, d24, sizeof(d)) == 0 && d24[0] != 0,
+        "phase restart on phase 6: D as left by the frame allocated on (29, 6)");
+  int ok_bc = 1;
+  for (int t = 0; t < 3; t++) ok_bc &= (header_of(t, 0) >> 3 & 0x1FFu) == (unsigned)t;
+  check(ok_bc, "phase restart: BC(0) = 0 of the new count");
+  unsigned v_last = rd(4, 2, A_WDOG_LAST);
+  unsigned v_trip = rd(4, 3, A_WDOG_TRIP_CNT);
+  unsigned v_voter = rd(4, 4, A_VOTER_MISMATCH_CNT);
+  unsigned v_status = rd(4, 5, A_ERR_STATUS);
+  unsigned v_code = rd(4, 6, A_ERR_CODE);
+  check(v_last == 4 && v_trip == 1 && v_voter == 1 && v_status == 0x48u && v_code == 0x02D40020u,
+        "phase restart: WDOG_LAST 4, WDOG_TRIP_CNT, VOTER_MISMATCH_CNT, ERR_STATUS, ERR_CODE");
+  check(rd(4, 7, A_FC_STATUS) == 1 && rd(4, 8, A_FRAME_ERR_CNT(2)) == 0,
+        "phase restart: relocked; a beat after the forced phase not seen, not counted");
+  check(trl_model_read_care(0, 5, A_WDOG_TRIP_CNT) == 0 && care_of(4, 3, A_WDOG_TRIP_CNT) != 0,
+        "phase restart: the trip count open in the first crossing of the new lock only");
+  /* module 1 (ALIGN_DELAY 2) on frame 1 reads an arrival of the old count: zero codes, so the
+   * latents of module 0 (zero inputs, same bank); on frame 2 its own lit arrival */
+  int lat0[NUM_LATENTS], lat1[NUM_LATENTS];
+  double real[NUM_LATENTS];
+  trl_model_latents(1, 0, lat0, real);
+  trl_model_latents(1, 1, lat1, real);
+  int same1 = memcmp(lat0, lat1, sizeof(lat0)) == 0;
+  trl_model_latents(2, 0, lat0, real);
+  trl_model_latents(2, 1, lat1, real);
+  check(same1 && lat0[0] != lat1[0], "phase restart: ring restarted, slots zero until written");
+
+  /* forced on phase 7: frame 25 (allocated on (30, 6)) is kept as well; beat 6 seen missing */
+  restart_run(7, 6, d25);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 1, 0);
+  cx_to(6);
+  trl_model_deficits(0, d);
+  check(memcmp(d, d25, sizeof(d)) == 0 && memcmp(d25, d24, sizeof(d)) != 0,
+        "phase restart on phase 7: D as left by the frame allocated on (30, 6)");
+  check(rd(2, 3, A_FRAME_ERR_CNT(2)) == 1, "phase restart: a missing beat before the forced phase counted");
+
+  /* a commit ARMED at the force: step 0 of the new lock has BC(0) = 0, so SWAP there */
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  small_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  cx_to(0);
+  wr(2, 3, A_CTX_CMD, CMD(STAGE, 1));
+  cx_to(4);
+  trl_model_bank_load(STAGING, image);
+  wr(5, 1, A_STAGE_CRC, trl_model_image_crc(image));
+  wr(6, 2, A_CTX_CMD, CMD(COMMIT, 1));
+  check(st_state(rd(9, 5, A_CTX_STATUS)) == S_ARMED, "phase restart: ARMED before the force");
+  cx_to(10);
+  trl_model_phase_restart(10, 3);
+  cx = -1;
+  int m = -1;
+  check(st_state(rd(1, 5, A_CTX_STATUS)) == S_SWAP && trl_model_last_swap(&m) == 0 && m == 1,
+        "phase restart in ARMED: SWAP at step 0 of the new lock");
+  check(st_state(rd(12, 5, A_CTX_STATUS)) == S_IDLE && st_result(rd(12, 6, A_CTX_STATUS)) == 1,
+        "phase restart in ARMED: the commit runs to IDLE, COMMITTED");
+
+  /* a clear cut in its row crossing ends by step 1; one whose step is the forced edge starts at
+   * step 0 of the new lock */
+  cx_reset();
+  trl_model_bank_load(STAGING, image);
+  cx_to(0);
+  wr(3, 2, A_CTX_CMD, CMD(CLEAR, STAGING));
+  cx_to(4);
+  trl_model_phase_restart(4, 5);
+  cx = -1;
+  unsigned v_open = rd(0, 4, A_CTX_STATUS);
+  unsigned care_open = care_of(0, 4, A_CTX_STATUS);
+  unsigned v_done = rd(3, 2, A_CTX_STATUS);
+  check((care_open & ST_CLEAR_FLAGS_T) == 0 && (v_open & ST_CLEAR_DONE) &&
+            (v_done & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE && care_of(3, 2, A_CTX_STATUS) == ~0u &&
+            rd(3, 3, A_STAGE_WIN(17)) == 0 && rd(3, 4, A_STAGE_WIN(179)) == 0,
+        "phase restart in a clear's rows: flags open, then CLEAR_DONE with every word zero");
+  wr(4, 2, A_CTX_CMD, CMD(CLEAR, STAGING));
+  cx_to(5);
+  trl_model_phase_restart(5, 0);  /* the edge of step 4 is the forced one */
+  cx = -1;
+  check((rd(0, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE &&
+            (rd(1, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY &&
+            (rd(2, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE,
+        "phase restart on a command's step: the clear at step 0 of the new lock");
+}
+
 int main(void) {
   test_crc();
   test_secded();
@@ -1765,6 +1903,7 @@ int main(void) {
   test_ctx_watchdog();
   test_ctx_force();
   test_ctx_held();
+  test_phase_restart();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
