@@ -181,6 +181,8 @@ module trl_formal_pack
   ) u_props (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .locked_i     (timing.locked),
+      .phase_i      (timing.phase),
       .desc_valid_i (desc.valid),
       .desc_i       (desc.desc),
       .xmeta_i      (desc.xmeta),

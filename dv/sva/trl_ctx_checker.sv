@@ -148,6 +148,20 @@ module trl_ctx_checker
       (target_c1_i & target_c2_i);
   assign quar = (quar_c0_i & quar_c1_i) | (quar_c0_i & quar_c2_i) | (quar_c1_i & quar_c2_i);
 
+  // A forced phase (Phase restart): its cycle and the next show no stream rule; the lock drops
+  // after it, so the checks settle again on the new lock.
+  logic forced;
+  logic restart;
+  trl_sva_restart #(
+      .WINDOW(1)
+  ) u_restart (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .forced_o (forced),
+      .restart_o(restart)
+  );
+
   logic [3:0] locked_sr_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -158,7 +172,7 @@ module trl_ctx_checker
       ready_sr_q  <= {ready_sr_q[1:0], ctx_ready_i};
     end
   end
-  assign settled  = &locked_sr_q;
+  assign settled  = &locked_sr_q && !restart;
   assign flags_on = &ready_sr_q;
 
   // Clear FSM copies: a disagreement is a forced state or an upset; the state is the voted one,
@@ -597,6 +611,7 @@ module trl_ctx_checker
   logic must_swap;
   logic abort_applied_q;  // an ABORT-like command was applied at the previous edge
   logic wdog_recent_q;
+  logic run_rs_q;  // a phase restart in the previous cycle's run: its length in cycles is open
 
   logic enter_fsm;  // entered by the FSM, sequence checks on
   assign st_enter = st != st_q;
@@ -608,6 +623,7 @@ module trl_ctx_checker
     if (!rst_ni) begin
       st_q <= CS_IDLE;
       run_q <= '0;
+      run_rs_q <= 1'b0;
       tainted_q <= 1'b0;
       checking_legit_q <= 1'b0;
       stg_bad_run_q <= 1'b0;
@@ -619,6 +635,7 @@ module trl_ctx_checker
     end else begin
       st_q <= st;
       run_q <= run_len;
+      run_rs_q <= forced || (run_rs_q && !st_enter);
       step_q <= step_now;
       bc_zero_q <= bc_zero_next_i;
       abort_applied_q <= 1'b0;
@@ -631,7 +648,8 @@ module trl_ctx_checker
       if (st_enter) checking_legit_q <= st == CS_CHECKING && st_q == CS_LOADING && !st_forced;
       if (st_enter && st == CS_CHECKING) stg_bad_run_q <= 1'b0;
       else if (stg_row_bad_q != '0) stg_bad_run_q <= 1'b1;
-      if (st == CS_SWAP || st == CS_COPY || st == CS_RETURN) swap_run_q <= swap_run_q + 1'b1;
+      // locked cycles only: no step while unlocked after a phase restart
+      if (st == CS_SWAP || st == CS_COPY || st == CS_RETURN) swap_run_q <= swap_run_q + RUN_BITS'(locked_i);
       else swap_run_q <= '0;
     end
   end
@@ -659,7 +677,7 @@ module trl_ctx_checker
   a_armed_from_checking :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
       enter_fsm && st == CS_ARMED |-> st_q == CS_CHECKING && checking_legit_q &&
-          run_q == RUN_BITS'(CHECK_CYCLES) && step_q)
+          (run_q == RUN_BITS'(CHECK_CYCLES) || run_rs_q) && step_q)
   else
     $error(
         "ARMED entered from state %0d after %0d cycles (a full pass is %0d, CHECKING from LOADING %0d)",
@@ -881,8 +899,8 @@ module trl_ctx_checker
         clr_s_q     <= clr_s_new;
         clr_z0_q    <= row_zero[clr_b_new];
         clr_timed_q <= 1'b1;
-      end else if (clr_due || clr_forced) begin
-        clr_timed_q <= 1'b0;
+      end else if (clr_due || clr_forced || forced) begin
+        clr_timed_q <= 1'b0;  // a clear cut by a phase restart: row timing open, zero still checked
       end
     end
   end
@@ -927,18 +945,18 @@ module trl_ctx_checker
 
   a_copy_at_j3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
-      enter_fsm && st == CS_COPY |-> run_q == RUN_BITS'(3 * CYCLES_PER_XING) && step_q)
+      enter_fsm && st == CS_COPY |-> (run_q == RUN_BITS'(3 * CYCLES_PER_XING) || run_rs_q) && step_q)
   else $error("COPY entered after %0d cycles of SWAP (step j + 3: 30)", run_q);
 
   a_return_at_j5 :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
-      enter_fsm && st == CS_RETURN |-> run_q == RUN_BITS'(2 * CYCLES_PER_XING) && step_q)
+      enter_fsm && st == CS_RETURN |-> (run_q == RUN_BITS'(2 * CYCLES_PER_XING) || run_rs_q) && step_q)
   else $error("RETURN entered after %0d cycles of COPY (step j + 5: 20)", run_q);
 
   a_idle_at_j9 :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
       enter_fsm && st == CS_IDLE && st_q == CS_RETURN |->
-          run_q == RUN_BITS'(4 * CYCLES_PER_XING) ||
+          run_q == RUN_BITS'(4 * CYCLES_PER_XING) || run_rs_q ||
           (ret_held_q && run_q > RUN_BITS'(4 * CYCLES_PER_XING)))
   else
     $error("IDLE entered after %0d cycles of RETURN (step j + 9: 40; held %0d)", run_q, ret_held_q);
@@ -1230,6 +1248,7 @@ module trl_ctx_checker
         if (st_enter && st == CS_SWAP && rq_abort_q != 2'd0) rq_swap_q <= 1'b1;
       end
       // response: an accepted write holds the buffer, an accepted command waits for its step
+      if (forced) wb_valid_q <= 1'b0;  // a pending write commits on the next cycle (Phase restart)
       if (rsp_valid_i && rq_pend_q) begin
         rq_pend_q <= 1'b0;
         if (rq_write_q && rsp_ok_i && locked_i) begin

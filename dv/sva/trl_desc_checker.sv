@@ -58,11 +58,24 @@ module trl_desc_checker
   logic running_q;  // first strobe seen: one per crossing from now on
   logic frames_q;  // first descriptor of aligned crossing 0 seen
   logic real_desc;
+  logic paused;
 
   assign real_desc = valid_i && xmeta_valid_i;
 
+  // Phase restart: from the new lock's descriptors of aligned crossing 0 (5, 1) on, as after reset.
+  trl_sva_relock #(
+      .RESUME_XING (5),
+      .RESUME_PHASE(DESC_PHASE)
+  ) u_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(paused)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || paused) begin
       running_q <= 1'b0;
       frames_q  <= 1'b0;
     end else begin
@@ -72,28 +85,28 @@ module trl_desc_checker
   end
 
   a_desc_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused)
       valid_i |-> locked_i && phase_i == PHASE_BITS'(DESC_PHASE))
   else $error("desc.valid on phase %0d, locked %0d", phase_i, locked_i);
 
   a_desc_every_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused)
       running_q && phase_i == PHASE_BITS'(DESC_PHASE) |-> valid_i)
   else $error("desc.valid missing in a crossing");
 
   a_desc_xmeta :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frames_q && valid_i |-> xmeta_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) frames_q && valid_i |-> xmeta_valid_i)
   else $error("descriptor with xmeta.valid low after aligned crossing 0");
 
   a_desc_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) real_desc |-> count_bad(desc_i) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) real_desc |-> count_bad(desc_i) == '0)
   else $error("count != popcount(present), modules %b", count_bad(desc_i));
 
   a_desc_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) real_desc |-> len_bad(desc_i) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) real_desc |-> len_bad(desc_i) == '0)
   else $error("len != 16 / 28 + 6 count, modules %b", len_bad(desc_i));
 
   a_desc_rank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) real_desc |-> rank_bad(desc_i) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) real_desc |-> rank_bad(desc_i) == '0)
   else $error("ranks not value-descending over the present latents, modules %b", rank_bad(desc_i));
 endmodule

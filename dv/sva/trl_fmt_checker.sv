@@ -25,9 +25,23 @@ module trl_fmt_checker
   logic        [NUM_MODULES-1:0][LATENT_BITS-1:0]                  threshold_q;
   frame_meta_t [NUM_MODULES-1:0]                                   fmeta_q;
   xing_meta_t                                                      xmeta_q;
+  logic                                                            paused;
+
+  // Phase restart: latents and descriptors in flight are dropped; from the new lock's first
+  // latents (4, 9) on, the checks run as after reset.
+  trl_sva_relock #(
+      .RESUME_XING (4),
+      .RESUME_PHASE(LAT_PHASE)
+  ) u_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(paused)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || paused) begin
       lat_sr_q <= '0;
       running_q <= 1'b0;
       latent_q <= '0;
@@ -66,25 +80,25 @@ module trl_fmt_checker
   endfunction
 
   a_lat_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused)
       lat_valid_i |-> locked_i && phase_i == PHASE_BITS'(LAT_PHASE))
   else $error("lat.valid on phase %0d, locked %0d", phase_i, locked_i);
 
   a_lat_every_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused)
       running_q && phase_i == PHASE_BITS'(LAT_PHASE) |-> lat_valid_i)
   else $error("lat.valid missing in a crossing");
 
   a_desc_after_lat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i == lat_sr_q[DESC_DELAY-1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) desc_valid_i == lat_sr_q[DESC_DELAY-1])
   else $error("desc.valid %0d, lat.valid two cycles ago %0d", desc_valid_i, lat_sr_q[DESC_DELAY-1]);
 
   a_desc_xmeta :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |-> desc_xmeta_i == xmeta_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) desc_valid_i |-> desc_xmeta_i == xmeta_q)
   else $error("desc.xmeta differs from lat.xmeta");
 
   a_desc_map :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |-> map_bad(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) desc_valid_i |-> map_bad(
       desc_i, latent_q, threshold_q, fmeta_q, xmeta_q.report_corrected
   ) == '0)
   else

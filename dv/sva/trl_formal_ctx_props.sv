@@ -508,6 +508,13 @@ module trl_formal_view_props
   logic backdoor_q;
   logic backdoor_now;  // select or target changed without the commit FSM's load
   logic [ROW_BITS-1:0] row_expected;
+  logic forced;  // a phase outside 0..9 (phase restart, simulation): no row is expected of it
+
+`ifdef FORMAL
+  assign forced = 1'b0;
+`else
+  assign forced = phase_i > PHASE_BITS'(CYCLES_PER_XING - 1);
+`endif
 
   assign backdoor_now = FORCE_EXEMPT && ((!target_en_prev_q && (target_valid_i != tv_prev_q ||
       target_i != target_prev_q)) || (!sel_en_prev_q && sel_staging_i != sel_prev_q));
@@ -522,7 +529,7 @@ module trl_formal_view_props
       sel_en_prev_q <= 1'b0;
       backdoor_q <= 1'b0;
     end else begin
-      if (!locked_i) locked_age_q <= '0;
+      if (!locked_i || forced) locked_age_q <= '0;
       else if (locked_age_q != 2'd2) locked_age_q <= locked_age_q + 2'd1;
       sel_prev_q <= sel_staging_i;
       tv_prev_q <= target_valid_i;
@@ -539,7 +546,8 @@ module trl_formal_view_props
 
   assign row_expected = (phase_i >= PHASE_BITS'(STREAM_LAT)) ? ROW_BITS'(phase_i - PHASE_BITS'(STREAM_LAT)) :
       ROW_BITS'(phase_i + PHASE_BITS'(CTX_ROWS - STREAM_LAT));
-  assign row_ok_o = row_i < ROW_BITS'(CTX_ROWS) && (locked_age_q != 2'd2 || row_i == row_expected);
+  assign row_ok_o = row_i < ROW_BITS'(CTX_ROWS) &&
+      (locked_age_q != 2'd2 || forced || row_i == row_expected);
 
   always_comb begin
     for (int unsigned m = 0; m < NUM_MODULES; m++) begin

@@ -7,6 +7,8 @@ bind trl_pack trl_formal_pack_props #(
 ) u_formal_pack (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .locked_i     (timing.locked),
+    .phase_i      (timing.phase),
     .desc_valid_i (desc.valid),
     .desc_i       (desc.desc),
     .xmeta_i      (desc.xmeta),

@@ -10,6 +10,8 @@ module trl_formal_pack_props
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    input  logic                                          locked_i,
+    input  logic       [            PHASE_BITS-1:0]       phase_i,
     input  logic                                          desc_valid_i,
     input  pkt_desc_t  [           NUM_MODULES-1:0]       desc_i,
     input  xing_meta_t                                    xmeta_i,
@@ -82,8 +84,29 @@ module trl_formal_pack_props
   assign real_desc = desc_valid_i && xmeta_i.valid;
   assign sched_sof = desc_sr_q[DESC_TO_SOF-1];
 
+  // Phase restart (simulation; the proofs keep the phase in 0..9): the frame being sent is cut;
+  // frames are checked again from the new lock's descriptors of aligned crossing 0. The deficit
+  // and start checks run on, as D and s are kept.
+  logic paused;
+`ifdef FORMAL
+  assign paused = 1'b0;
+  logic unused_timing;
+  assign unused_timing = ^{locked_i, phase_i};
+`else
+  trl_sva_relock #(
+      .RESUME_XING (5),
+      .RESUME_PHASE(1)
+  ) u_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(paused)
+  );
+`endif
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || paused) begin
       desc_sr_q <= '0;
       frame_on_q <= 1'b0;
       beat_q <= '0;
@@ -195,9 +218,9 @@ module trl_formal_pack_props
     end
   end
 
-  assign sof_ok_o = lane_sof_i == sched_sof;
-  assign frame_check_o = frame_done_q && !frame_train_q;
-  assign train_check_o = frame_done_q && frame_train_q;
+  assign sof_ok_o = paused || lane_sof_i == sched_sof;
+  assign frame_check_o = !paused && frame_done_q && !frame_train_q;
+  assign train_check_o = !paused && frame_done_q && frame_train_q;
   assign train_ok_o = train_words_ok;
 
   // ---------------------------------------------------------------- deficits
@@ -322,6 +345,24 @@ module trl_formal_pack_stage_props
     for (int unsigned k = 0; k < CYCLES_PER_XING; k++) ph[k] = locked_i && phase_i == PHASE_BITS'(k);
   end
 
+  // Phase restart (simulation; the proofs keep the phase in 0..9): the stages' hand-overs in
+  // flight are dropped, so every check waits for the new lock's descriptors of aligned crossing 0.
+  logic paused;
+`ifdef FORMAL
+  assign paused = 1'b0;
+`else
+  trl_sva_relock #(
+      .RESUME_XING (5),
+      .RESUME_PHASE(PH_CAPTURE)
+  ) u_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(paused)
+  );
+`endif
+
   // ---------------------------------------------------------------- capture at the port
   logic frame_q;  // this crossing carries a frame
   logic train_q;
@@ -329,7 +370,7 @@ module trl_formal_pack_stage_props
   logic [8:0] bc_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || paused) begin
       frame_q <= 1'b0;
       train_q <= 1'b0;
     end else if (ph[PH_CAPTURE]) begin
@@ -373,7 +414,7 @@ module trl_formal_pack_stage_props
       alloc_rule = 1'b0;
     end
   end
-  assign alloc_ok_o = !(ph[PH_ALLOC_CHECK] && frame_q) || alloc_rule;
+  assign alloc_ok_o = paused || !(ph[PH_ALLOC_CHECK] && frame_q) || alloc_rule;
 
   // ---------------------------------------------------------------- packet building (Packet, Packer 7)
   logic [NUM_MODULES-1:0][NUM_LATENTS-1:0] exp_kept;  // sent latents
@@ -464,11 +505,11 @@ module trl_formal_pack_stage_props
     end
   end
 
-  assign content_ok_o = !(ph[PH_FRAME_CHECK] && frame_q) || packet_i == exp_packet;
-  assign chain_ok_o = !(ph[PH_FRAME_CHECK] && frame_q) || chain_rule;
-  assign slice_ok_o = !(ph[PH_FRAME_CHECK] && frame_q) || slice_rule;
-  assign offsets_ok_o = !(ph[PH_FRAME_CHECK] && frame_q) || offsets_rule;
-  assign guarantee_ok_o = !(ph[PH_FRAME_CHECK] && frame_q) || (&fit_rule && &min_rule);
+  assign content_ok_o = paused || !(ph[PH_FRAME_CHECK] && frame_q) || packet_i == exp_packet;
+  assign chain_ok_o = paused || !(ph[PH_FRAME_CHECK] && frame_q) || chain_rule;
+  assign slice_ok_o = paused || !(ph[PH_FRAME_CHECK] && frame_q) || slice_rule;
+  assign offsets_ok_o = paused || !(ph[PH_FRAME_CHECK] && frame_q) || offsets_rule;
+  assign guarantee_ok_o = paused || !(ph[PH_FRAME_CHECK] && frame_q) || (&fit_rule && &min_rule);
 
   // ---------------------------------------------------------------- hand-over registers hold
   logic [NUM_MODULES-1:0] overloaded_past_q;
@@ -490,10 +531,10 @@ module trl_formal_pack_stage_props
   end
 
   // a register loaded at the end of phase k shows its new value on phase k + 1
-  assign alloc_hold_ok_o = !past_valid_q || !rst_ni ||
+  assign alloc_hold_ok_o = !past_valid_q || !rst_ni || paused ||
       ((ph[PH_GROUP+1] || (overloaded_i == overloaded_past_q && want_i == want_past_q)) &&
       (ph[PH_PARTIAL+1] || grant_i == grant_past_q));
-  assign frame_hold_ok_o = !past_valid_q || !rst_ni ||
+  assign frame_hold_ok_o = !past_valid_q || !rst_ni || paused ||
       ((ph[PH_OFFSET+1] || (offset_i == offset_past_q && total_i == total_past_q)) &&
       (ph[PH_PACKET+1] || packet_i == packet_past_q));
 
@@ -515,7 +556,7 @@ module trl_formal_pack_stage_props
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || paused) begin
       exp_armed_q <= 1'b0;
       exp_frame_q <= 1'b0;
       exp_train_q <= 1'b0;
@@ -541,7 +582,7 @@ module trl_formal_pack_stage_props
       if (lane_data_i[l] != word) lane_rule = 1'b0;
     end
   end
-  assign lane_ok_o = !(locked_i && exp_armed_q) || lane_rule;
+  assign lane_ok_o = paused || !(locked_i && exp_armed_q) || lane_rule;
 
 `ifndef FORMAL
   a_pack_alloc :

@@ -31,25 +31,54 @@ module trl_mac_checker
   logic        [NUM_MODULES-1:0]                  q_changed;
   logic        [NUM_MODULES-1:0]                  sel_changed;
   logic        [NUM_MODULES-1:0]                  ecc_flag;
+  logic                                           act_paused;  // phase restart, to (2, 1)
+  logic                                           lat_paused;  // to (4, 9): old latents drained
+
+  trl_sva_relock #(
+      .RESUME_XING (2),
+      .RESUME_PHASE(ACT_PHASE)
+  ) u_act_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(act_paused)
+  );
+
+  trl_sva_relock #(
+      .RESUME_XING (4),
+      .RESUME_PHASE(9)
+  ) u_lat_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(lat_paused)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      sel_zero_cnt_q <= '0;
+    end else if (sel_staging_voted_i != '0) begin
+      sel_zero_cnt_q <= '0;
+    end else if (sel_zero_cnt_q != SETTLE_BITS'(SEL_SETTLE)) begin
+      sel_zero_cnt_q <= sel_zero_cnt_q + 1'b1;
+    end
+  end
+
+  // Tracking starts again with the new lock's first activations.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || act_paused) begin
       act_sr_q <= '0;
       running_q <= 1'b0;
       xmeta_q <= '0;
       fmeta_q <= '0;
-      sel_zero_cnt_q <= '0;
     end else begin
       act_sr_q <= {act_sr_q[LAT_DELAY-2:0], act_valid_i};
       if (act_valid_i) begin
         running_q <= 1'b1;
         xmeta_q   <= {xmeta_q[IN_FLIGHT-2:0], act_xmeta_i};
         fmeta_q   <= {fmeta_q[IN_FLIGHT-2:0], act_fmeta_i};
-      end
-      if (sel_staging_voted_i != '0) begin
-        sel_zero_cnt_q <= '0;
-      end else if (sel_zero_cnt_q != SETTLE_BITS'(SEL_SETTLE)) begin
-        sel_zero_cnt_q <= sel_zero_cnt_q + 1'b1;
       end
     end
   end
@@ -64,30 +93,30 @@ module trl_mac_checker
   end
 
   a_act_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || act_paused)
       act_valid_i |-> locked_i && phase_i == PHASE_BITS'(ACT_PHASE))
   else $error("act.valid on phase %0d, locked %0d", phase_i, locked_i);
 
   a_act_every_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || act_paused)
       running_q && phase_i == PHASE_BITS'(ACT_PHASE) |-> act_valid_i)
   else $error("act.valid missing in a crossing");
 
   a_lat_after_act :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lat_valid_i == act_sr_q[LAT_DELAY-1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || lat_paused) lat_valid_i == act_sr_q[LAT_DELAY-1])
   else $error("lat.valid %0d, act.valid 28 cycles ago %0d", lat_valid_i, act_sr_q[LAT_DELAY-1]);
 
   a_lat_xmeta :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lat_valid_i |-> lat_xmeta_i == xmeta_q[IN_FLIGHT-1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || lat_paused) lat_valid_i |-> lat_xmeta_i == xmeta_q[IN_FLIGHT-1])
   else $error("lat.xmeta differs from the act.xmeta of its frame");
 
   a_lat_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || lat_paused)
       lat_valid_i |-> q_changed == '0 && sel_changed == '0)
   else $error("module state changed between act and lat: q %b sel %b", q_changed, sel_changed);
 
   a_act_no_ecc_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) act_valid_i |-> ecc_flag == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || act_paused) act_valid_i |-> ecc_flag == '0)
   else $error("act.fmeta carries poison or corrected");
 
   // No path between contexts: while no module has selected staging for long enough that every

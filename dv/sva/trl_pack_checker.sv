@@ -31,11 +31,25 @@ module trl_pack_checker
   logic [NUM_MODULES-1:0][NUM_LATENTS-1:0][LATENT_BITS-1:0] latent;
   logic [NUM_MODULES-1:0] all_over;
   logic real_desc;  // a descriptor of aligned crossing >= 0 (earlier strobes send no frame)
+  logic paused;
 
   assign real_desc = desc_valid_i && xmeta_i.valid;
 
+  // Phase restart: the frame being sent is cut; from the new lock's descriptors of aligned
+  // crossing 0 (5, 1) on, as after reset.
+  trl_sva_relock #(
+      .RESUME_XING (5),
+      .RESUME_PHASE(1)
+  ) u_relock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .locked_i(locked_i),
+      .phase_i (phase_i),
+      .paused_o(paused)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || paused) begin
       desc_sr_q <= '0;
       desc_q <= '0;
       bc_q <= '0;
@@ -65,7 +79,7 @@ module trl_pack_checker
   trl_frame_checker u_frame_chk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .active_i     (locked_i),
+      .active_i     (locked_i && !paused),
       .phase_i      (phase_i),
       .lane_data_i  (lane_data_i),
       .lane_sof_i   (lane_sof_i),
@@ -120,18 +134,18 @@ module trl_pack_checker
   endfunction
 
   a_sof_after_desc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_sof_i == desc_sr_q[SOF_DELAY-1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) lane_sof_i == desc_sr_q[SOF_DELAY-1])
   else $error("lane_sof %0d, descriptor 9 cycles ago %0d", lane_sof_i, desc_sr_q[SOF_DELAY-1]);
 
   a_pkt_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_done && !frame_train |-> flag_bad(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) frame_done && !frame_train |-> flag_bad(
       frame_desc_q, pkt_q, pkt_c
   ) == '0)
   else
     $error("Q or C differs from the descriptor, modules %b", flag_bad(frame_desc_q, pkt_q, pkt_c));
 
   a_pkt_keep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_done && !frame_train |-> keep_bad(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || paused) frame_done && !frame_train |-> keep_bad(
       frame_desc_q, pkt_q, pkt_t, presence, latent
   ) == '0)
   else

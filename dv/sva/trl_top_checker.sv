@@ -205,7 +205,7 @@ module trl_top_checker
   trl_frame_checker u_frame_chk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .active_i     (settled && locked_q),
+      .active_i     (settled && locked_q && !phase_restart_i),
       .phase_i      (phase_q),
       .lane_data_i  (lane_data_o),
       .lane_sof_i   (lane_sof_o),
@@ -225,8 +225,11 @@ module trl_top_checker
   );
 
   // ---------------------------------------------------------------- assertions
+  // lane_sof_o is open on the forced cycle and the RESTART_QUIET after it (Phase restart).
   a_sof_latency :
-  assert property (@(posedge clk_i) disable iff (!settled) lane_sof_o == exp_sof)
+  assert property (@(posedge clk_i) disable iff (!settled || phase_restart_i ||
+                                                 restart_age_q != 2'(RESTART_QUIET))
+      lane_sof_o == exp_sof)
   else
     $error(
         "lane_sof_o %0d, expected %0d (crossing %0d phase %0d)",

@@ -12,7 +12,7 @@ PACK_MODEL_C   = $(filter-out dv/model/trl_model_test.c,$(wildcard dv/model/*.c)
 PACK_RTL       = rtl/trl_pkg.sv $(wildcard rtl/trl_*_if.sv) rtl/trl_tmr_reg.sv $(wildcard rtl/trl_pack*.sv)
 PACK_DV        = dv/sva/trl_frame_checker.sv dv/sva/trl_desc_checker.sv dv/sva/trl_pack_checker.sv \
                  dv/sva/trl_formal_props.sv dv/sva/trl_formal_pack_bind.sv \
-                 dv/sva/trl_sva_restart.sv $(wildcard dv/sva/trl_pack*_sva.sv) dv/sva/trl_pack_bind.sv \
+                 dv/sva/trl_sva_restart.sv dv/sva/trl_sva_relock.sv $(wildcard dv/sva/trl_pack*_sva.sv) dv/sva/trl_pack_bind.sv \
                  dv/unit/tb_pack.sv
 PACK_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 4 --timescale 1ns/1ps \
                  -CFLAGS "-O2 -I$(CURDIR)/dv/model" --top-module tb_pack -Irtl
