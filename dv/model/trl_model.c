@@ -925,8 +925,8 @@ typedef struct {
   build_t build;
   int locked;
   int epoch;      /* internal crossing of the present lock's crossing 0 (phase restarts) */
-  int cut_xing;   /* internal crossing of the last forced phase, its arrivals seen to cut_phase */
-  int cut_phase;
+  int cut_tag[RING];    /* internal crossing cut by a forced phase, -1 none */
+  int cut_phase[RING];  /* its arrivals seen up to this phase */
   int newest;  /* newest crossing given */
   int now_t;   /* newest cycle given */
 
@@ -1055,7 +1055,7 @@ void trl_model_reset(int num_modules) {
   model.build = make_build(num_modules);
   model.newest = -1;
   model.now_t = -1;
-  model.cut_xing = -1;
+  for (int i = 0; i < RING; i++) model.cut_tag[i] = -1;
   for (int i = 0; i < RING; i++) {
     model.fc[i].tag = -1;
     model.result[i].tag = -1;
@@ -2118,7 +2118,8 @@ static void finalize_one(int c) {
     counter_clear(&model.wlog[model.fin_next++]);
   }
   /* a crossing cut by a forced phase: only the beats before it were seen */
-  int seen = (c == model.cut_xing && model.cut_phase < NUM_BEATS) ? (1 << model.cut_phase) - 1 : 0xFF;
+  int cut = model.cut_tag[c % RING] == c && model.cut_phase[c % RING] < NUM_BEATS;
+  int seen = cut ? (1 << model.cut_phase[c % RING]) - 1 : 0xFF;
   for (int m = 0; m < b->modules; m++) {
     const arrival_t *a = &model.arrival[m][c % RING];
     int missing = (a->tag != c) ? seen : ~a->mask & seen;
@@ -2558,8 +2559,8 @@ void trl_model_phase_restart(int xing, int phase) {
   st->frozen_hi = 10 * (k + 1);
   /* a strobe on the forced cycle is ignored; crossing k's arrivals are cut there */
   if (phase == 0 && model.fc[k % RING].tag == k) model.fc[k % RING].code = -1;
-  model.cut_xing = k;
-  model.cut_phase = phase;
+  model.cut_tag[k % RING] = k;
+  model.cut_phase[k % RING] = phase;
   /* a pending write commits on the next cycle, as before a lock */
   for (size_t i = 0; i < model.wlog_n; i++) {
     if (model.wlog[i].in_force > k) model.wlog[i].in_force = k;

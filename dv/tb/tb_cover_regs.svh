@@ -103,7 +103,7 @@ function automatic void creg_note(input reg_op op);
 endfunction
 
 function automatic void cover_regs_cycle();
-  if (creg_was_locked && !locked) creg_reset_values();  // a reset: the model is back at reset values
+  if (creg_was_locked && !locked && !phase_unlocked) creg_reset_values();  // a reset: reset values
   creg_was_locked = locked;
   // Both paths hold their op (reg_cur backdoor, mon_cur I2C) for at least one cycle after the
   // request, so polling every cycle sees each.

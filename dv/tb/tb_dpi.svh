@@ -109,3 +109,7 @@ import "DPI-C" function void trl_model_commit_force(
   input int phase,
   input int state
 );
+import "DPI-C" function void trl_model_phase_restart(
+  input int xing,
+  input int phase
+);

@@ -83,6 +83,7 @@ module tb_top;
   int              run_len = 1500;  // crossings of the random and config tests
   int              max_mismatches = MAX_MISMATCHES;
   int              out_open = 0;  // monitor cycles whose outputs the spec leaves open (phase restart)
+  bit              phase_unlocked = 0;  // unlocked by a phase restart: configuration kept
   int              frame_open[int];  // aligned crossing -> 1 if training: frames the spec leaves open
 
   // Crossing counters of the cycle being driven; valid once locked.
@@ -1138,6 +1139,9 @@ module tb_top;
   `include "tb_tests_closure_a.svh"
   `include "tb_tests_pack_resync.svh"
   `include "tb_tests_closure_b.svh"
+`ifndef TB_FC_NETLIST
+  `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
+`endif
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -1175,6 +1179,9 @@ module tb_top;
     else if (test_name == "clear_upset") run_clear_upset();  // in tb_upset_regs.svh
     else if (pack_resync_test_known(test_name)) run_pack_resync_test(test_name);  // in tb_tests_pack_resync.svh
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
+`ifndef TB_FC_NETLIST
+    else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
+`endif
     else run_test(test_name);
   end
 endmodule
