@@ -979,6 +979,7 @@ typedef struct {
   unsigned fc_code_err_cnt;
   unsigned fc_phase_err_cnt;
   unsigned train_drop_cnt;
+  int train_drop_open;  /* a training frame allocated next to a forced phase: count open until cleared */
   int sticky_fc;
   int sticky_frame;
 
@@ -2101,7 +2102,10 @@ static void counter_clear(const write_t *w) {
     case R_FRAME_ERR_CNT: model.frame_err_cnt[w->reg.index] = 0; break;
     case R_FC_CODE_ERR_CNT: model.fc_code_err_cnt = 0; break;
     case R_FC_PHASE_ERR_CNT: model.fc_phase_err_cnt = 0; break;
-    case R_TRAIN_DROP_CNT: model.train_drop_cnt = 0; break;
+    case R_TRAIN_DROP_CNT:
+      model.train_drop_cnt = 0;
+      model.train_drop_open = 0;
+      break;
     case R_ERR_STATUS:
       if ((w->data >> ERRS_FC) & 1u) model.sticky_fc = 0;
       if ((w->data >> ERRS_FRAME) & 1u) model.sticky_frame = 0;
@@ -2143,6 +2147,10 @@ static void finalize_one(int c) {
   int t = c - TRAIN_COUNT_LAG;
   if (t >= 0 && model.result[t % RING].tag == t && model.result[t % RING].train) {
     model.train_drop_cnt = sat_add(model.train_drop_cnt, 1);
+    /* allocated in the forced crossing or the one before: the restart may cut its count */
+    if (model.cut_tag[c % RING] == c || model.cut_tag[(c + 1) % RING] == c + 1) {
+      model.train_drop_open = 1;
+    }
   }
   while (model.fin_next < model.wlog_n && model.wlog[model.fin_next].in_force <= c) {
     counter_clear(&model.wlog[model.fin_next++]);
@@ -2561,6 +2569,11 @@ void trl_model_phase_restart(int xing, int phase) {
   if (phase == 0 && model.fc[k % RING].tag == k) model.fc[k % RING].code = -1;
   model.cut_tag[k % RING] = k;
   model.cut_phase[k % RING] = phase;
+  int before = k - 1 - TRAIN_COUNT_LAG;  /* allocated in crossing k - 1, maybe counted already */
+  if (model.finalized >= k - 1 && before >= 0 && model.result[before % RING].tag == before &&
+      model.result[before % RING].train) {
+    model.train_drop_open = 1;
+  }
   /* a pending write commits on the next cycle, as before a lock */
   for (size_t i = 0; i < model.wlog_n; i++) {
     if (model.wlog[i].in_force > k) model.wlog[i].in_force = k;
@@ -2690,6 +2703,9 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       break;
     case R_VOTER_MISMATCH_CNT:
       if (event_in(CN_VOTER, lo, hi)) care = 0;
+      break;
+    case R_TRAIN_DROP_CNT:
+      if (model.train_drop_open) care = 0;
       break;
     case R_WDOG_LAST:
       if (event_in(CN_WDOG_LAST, lo, hi)) care = 0;

@@ -247,7 +247,9 @@ void trl_model_commit_force(int xing, int phase, int state);
  * at 0x02D4 if 0; the forced copies: VOTER_MISMATCH_CNT + 1, ERR_STATUS.VOTER. A strobe on the
  * forced cycle is ignored and crossing xing's beats from phase on are not seen (no count); an
  * off-phase strobe must not be given on that cycle. Left open: CTX_STATUS clear flags and the
- * words of a bank whose clear is busy at the force, to step 1 of the new lock. */
+ * words of a bank whose clear is busy at the force, to step 1 of the new lock; TRAIN_DROP_CNT
+ * until its next clear when a training frame was allocated in the forced crossing or the one
+ * before (counted here; status is read at crossing resolution). */
 void trl_model_phase_restart(int xing, int phase);
 
 #ifdef __cplusplus
