@@ -73,8 +73,18 @@ end of test         3 quiet crossings, read of every defined register against th
 assertions          the units' own assertions, ``trl_<unit>_sva`` in dv/sva bound to each unit
                     (the RTL holds none), and the checkers below: off from time 0 until the first
                     reset has been held (``+ASSERT_FROM_START`` keeps them on); across a phase
-                    restart (Timing, Phase restart) the phase-relative ones pause on the forced
-                    cycle and the 3 after it, those spanning crossings until the new lock
+                    restart (Timing, Phase restart) the units' own phase-relative ones pause on
+                    the forced cycle and the 3 after it; the hand-over checkers (mac, fmt, desc,
+                    pack, frame, the packer's formal props) pause from the forced phase, seen on
+                    ``timing.phase``, until their first hand-over of the new lock's aligned
+                    crossing 0 ((2, 1) activations, (4, 9) latents, (5, 1) descriptors), then
+                    start again as after reset; the top checker skips ``lane_sof_o`` on the
+                    forced cycle and the 3 after; the context view props expect no stream row
+                    of a forced phase or the 2 cycles after; the ctx checker skips the forced
+                    cycle and
+                    the next, and does not time a state run or a clear's rows across a restart
+                    (state order and the cleared bank zero at CLEAR_DONE still checked); the
+                    packer's deficit bound and start checks run on
 ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access copies itself:
                     SWAP only from ARMED at a step with BC = 0 and at least one crossing
                     armed, and always there when nothing aborts it; ARMED only after 20
@@ -220,6 +230,23 @@ clear_upset    both   every bit of the clear FSM's registers (``u_ctx.u_clear``:
                       under traffic: frames unchanged, no copy left different after the edge,
                       VOTER_MISMATCH_CNT one up a crossing after each flip, every clear done
                       with CTX_STATUS as the model; VOTER and the count cleared before the sweep
+phase_restart  both   six restarts under mixed traffic, modules 0 and N-1 saturated, random
+                      commands with LINK_RESET: two copies of ``u_fc.u_phase`` written to 10..15
+                      on phase n or n + 5 of restart n (n = 0..5), relock 1..36 cycles later
+                      with IDLE, BCR, RESYNC or TEST; the model told at the forced cycle
+                      (``trl_model_phase_restart``). Restart 2 with a commit ARMED (SWAP at step
+                      0 of the new lock, then to IDLE, COMMITTED), restart 4 in the row crossing
+                      of a staging CLEAR (CLEAR_DONE, every staging word read 0). Outputs open on
+                      the forced cycle and 3 after, then 0 until crossing 6, from there every
+                      frame against the model; after each, WDOG_LAST 4, WDOG_TRIP_CNT n,
+                      FC_STATUS 1, ERR_STATUS.WDOG against the specification, those and
+                      VOTER_MISMATCH_CNT, ERR_CODE against the model; end-of-test sweep. Figure:
+                      forced cycle to the end of the first frame compared. In the list: small
+                      seed 1, large seed 101, both known failures (a force on phase 1 counts an
+                      off-phase strobe; one on phase 9 sends a frame in crossing 1 and leaves
+                      the packer's grants off the model's). Not run: a restart in CHECKING or
+                      SWAP..RETURN, in a module clear's wait, with missing beats in the cut
+                      crossing
 random_wide    both   random with the WIDE context in every bank; figure: share of latents >= 32
                       and the histogram in quarters of 0..63 (every latent of the packets sent,
                       from the model); fails if none reaches 48..63
@@ -462,6 +489,7 @@ fairness                                               scheduled commands and wi
                                                        is about 2,000 crossings)
 accuracy                                   backdoor    bulk calibration (48 CAL words a module)
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
+phase_restart                              backdoor    reads and commands placed between restarts
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on
