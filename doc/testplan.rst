@@ -81,10 +81,9 @@ assertions          the units' own assertions, ``trl_<unit>_sva`` in dv/sva boun
                     start again as after reset; the top checker skips ``lane_sof_o`` on the
                     forced cycle and the 3 after; the context view props expect no stream row
                     of a forced phase or the 2 cycles after; the ctx checker skips the forced
-                    cycle and
-                    the next, and does not time a state run or a clear's rows across a restart
-                    (state order and the cleared bank zero at CLEAR_DONE still checked); the
-                    packer's deficit bound and start checks run on
+                    cycle and the next, and does not time a state run or a clear's rows across
+                    a restart (state order and the cleared bank zero at CLEAR_DONE still
+                    checked); the packer's deficit bound and start checks run on
 ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access copies itself:
                     SWAP only from ARMED at a step with BC = 0 and at least one crossing
                     armed, and always there when nothing aborts it; ARMED only after 20
