@@ -84,6 +84,7 @@ module tb_top;
   int              run_len = 1500;  // crossings of the random and config tests
   int              max_mismatches = MAX_MISMATCHES;
   int              out_open = 0;  // monitor cycles whose outputs the spec leaves open (phase restart)
+  bit              phase_unlocked = 0;  // unlocked by a phase restart: configuration kept
   int              frame_open[int];  // aligned crossing -> 1 if training: frames the spec leaves open
 
   // Crossing counters of the cycle being driven; valid once locked.
@@ -1145,6 +1146,9 @@ module tb_top;
   `include "tb_tests_pack_resync.svh"
   `include "tb_tests_closure_b.svh"
   `include "tb_tests_ctx_cov.svh"
+`ifndef TB_FC_NETLIST
+  `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
+`endif
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -1184,6 +1188,9 @@ module tb_top;
     else if (pack_resync_test_known(test_name)) run_pack_resync_test(test_name);  // in tb_tests_pack_resync.svh
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
     else if (ctx_cov_test_known(test_name)) run_ctx_cov_test(test_name);  // in tb_tests_ctx_cov.svh
+`ifndef TB_FC_NETLIST
+    else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
+`endif
     else run_test(test_name);
   end
 endmodule
