@@ -175,8 +175,6 @@ module trl_ctx_checker
   typedef dec_t [CTX_WORDS-1:0] dec_row_t;
   logic [ROW_BITS-1:0] rd_row_a;  // row read this cycle, presented in two cycles
   logic [ROW_BITS-1:0] rd_row_b;  // row presented in the next cycle
-  dec_row_t rd_a[NUM_BANKS];
-  dec_row_t rd_b[NUM_BANKS];
   dec_row_t snap_a1_q[NUM_BANKS];
   dec_row_t snap_a2_q[NUM_BANKS];
   dec_row_t snap_b1_q[NUM_BANKS];
@@ -186,23 +184,23 @@ module trl_ctx_checker
   assign rd_row_a = ROW_BITS'(phase_i);
   assign rd_row_b = (phase_i == 0) ? ROW_BITS'(LAST_PHASE) : ROW_BITS'(phase_i - 1'b1);
 
+  // Decoded at the edge, once a cycle: as combinational logic every bank's decode ran on each of
+  // the simulator's evaluation passes.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rd
-    dec_row_t row_a;
-    dec_row_t row_b;
-    always_comb begin
+    dec_row_t row_a_q;
+    dec_row_t row_b_q;
+    always_ff @(posedge clk_i) begin
       for (int w = 0; w < CTX_WORDS; w++) begin
-        row_a[w] = decode(trl_ctx.g_bank[b].u_bank.mem_q[CTX_WORDS*int'(rd_row_a)+w]);
-        row_b[w] = decode(trl_ctx.g_bank[b].u_bank.mem_q[CTX_WORDS*int'(rd_row_b)+w]);
+        row_a_q[w] <= decode(trl_ctx.g_bank[b].u_bank.mem_q[CTX_WORDS*int'(rd_row_a)+w]);
+        row_b_q[w] <= decode(trl_ctx.g_bank[b].u_bank.mem_q[CTX_WORDS*int'(rd_row_b)+w]);
       end
     end
-    assign rd_a[b] = row_a;
-    assign rd_b[b] = row_b;
+    assign snap_a1_q[b] = row_a_q;
+    assign snap_b1_q[b] = row_b_q;
   end
 
   always_ff @(posedge clk_i) begin
-    snap_a1_q <= rd_a;
     snap_a2_q <= snap_a1_q;
-    snap_b1_q <= rd_b;
     row_a1_q  <= rd_row_a;
     row_a2_q  <= row_a1_q;
   end
@@ -215,7 +213,8 @@ module trl_ctx_checker
     end else begin
       stg_row_bad_q[rd_row_a] <= 1'b0;
       for (int w = 0; w < CTX_WORDS; w++) begin
-        if (rd_a[STAGING_BANK][w].uncorr) stg_row_bad_q[rd_row_a] <= 1'b1;
+        if (decode(trl_ctx.g_bank[STAGING_BANK].u_bank.mem_q[CTX_WORDS*int'(rd_row_a)+w]).uncorr)
+          stg_row_bad_q[rd_row_a] <= 1'b1;
       end
     end
   end
