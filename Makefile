@@ -9,18 +9,18 @@ LINT_WAIVERS := rtl/trl_lint.vlt
 all: ci
 # CI: the checks that need no bench build (two at a time on more than 3 cores, else one) beside the
 # two bench builds on every core (the small build first; the checks end first and leave the cores),
-# then the test list (whose runs are the coverage runs) on every core, the unit benches' runs (on
-# their instrumented builds, which stand for make unit_pack and make unit_i2c here), the coverage
-# report. make mutants runs outside CI for now (README, Known issues). A failing part does not
-# stop the later ones; ci fails at the end.
+# then the test list (whose runs are the coverage runs) on every core with the unit benches' runs
+# beside it (one at a time, on their instrumented builds, which stand for make unit_pack and make
+# unit_i2c here; after the list they would leave all cores but one idle), the coverage report.
+# make mutants runs outside CI for now (README, Known issues). A failing part does not stop the
+# later ones; ci fails at the end.
 CI_STATIC_JOBS := $(shell echo $$(( $(JOBS) > 3 ? 2 : 1 )))
 CI_TB_JOBS     := $(JOBS)
 ci:
 	@start=$$(date +%s); fail=0; \
 	$(MAKE) --no-print-directory -j2 ci-static tb-build-ci || fail=1; \
 	echo "ci: checks and bench builds $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory TB_JOBS=$(JOBS) tb-test || fail=1; \
-	$(MAKE) --no-print-directory cov-units || fail=1; \
+	$(MAKE) --no-print-directory -j2 -Otarget TB_JOBS=$(JOBS) tb-test cov-units || fail=1; \
 	echo "ci: test list and unit coverage runs $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory cov-report || fail=1; \
 	echo "ci: $$(( $$(date +%s) - start )) s, $$([ $$fail -eq 0 ] && echo passed || echo FAILED)"; exit $$fail
