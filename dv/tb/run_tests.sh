@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs the top-level test list in parallel; one line per run, then "N passed, N failed".
+# Runs the top-level test list in parallel; one line per run, then "N passed, N failed" and the
+# simulator CPU of the whole list.
 # Usage: run_tests.sh LIST BUILD_DIR KNOWN_FAIL_FILE JOBS. Each run writes its log and, on an
 # instrumented build, its coverage file into BUILD_DIR/tb_runs.
 set -u
@@ -52,5 +53,7 @@ while read -r verdict size test seed secs log; do
 done <<< "$(echo "$results" | sort -k2,2 -k3,3 -k4,4n)"
 
 [ $known_failed -gt 0 ] && echo "$known_failed known failures (dv/tests/known_fail.txt), not counted"
-echo "$passed passed, $failed failed"
+# the list's simulator CPU, the figure CI time is estimated from
+cpu_total=$(echo "$results" | sed -n 's/.*s-wall,\([0-9.]*\)s-cpu .*/\1/p' | awk '{ t += $1 } END { printf "%.0f", t }')
+echo "$passed passed, $failed failed; simulator CPU ${cpu_total} s"
 [ $failed -eq 0 ]
