@@ -184,7 +184,11 @@ module trl_frame_checker
       if (words_q[w] != TRAIN_WORD) all_train = 1'b0;
     end
   end
-  assign res = walk(words_q);
+  // The walk on the done cycle only, not on every word: each use of its fields is gated by done_q.
+  always_comb begin
+    res = '0;
+    if (done_q) res = walk(words_q);
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !active_i) begin
