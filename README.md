@@ -220,47 +220,6 @@ the mutants and the plain unit benches is about 10,500 s of CPU, so about 90 min
 120-minute limit; with the mutants about 105. The half-hour aim is missed on 8 cores too (Known
 issues).
 
-Bench and build changes since (CPU seconds, user + sys, on this machine under the other
-engineers' load, about 20 on 8 cores, which makes every figure larger than in the clean-clone
-run; each pair ran side by side on the same machine, the old bench of commit 80a0b72 and the
-new one):
-
-| part | before | after | measured by |
-|---|---|---|---|
-| small bench build, cold object cache, 3 jobs | 810 s | 662 s | `/usr/bin/time -v make TB_JOBS=3 build/tb_small/Vtb_top` |
-| large bench build, the same | 1,839 s | 1,413 s | the same for `build/tb_large/Vtb_top` |
-| small bench C++ again with a warm cache | | 4 s, 17 of 17 ccache hits | `make -f Vtb_top.mk` in a copy of the verilated tree, `ccache -s` |
-| trl_i2c unit bench, instrumented | Verilator alone 297 s, 33.3 MB of C++ | 85 s in all, 2.4 MB | `make build/cov/unit_i2c/Vtb_i2c TB_JOBS=1`; before: `verilator` with the same flags |
-| small `i2c_ops`, `i2c_ops_clear`, `i2c_regs`, `i2c_wdog`, first 200,000 cycles each | 88.5, 87.9, 93.9, 99.5 s | 50.9, 52.2, 50.5, 58.3 s | the bench binaries with `+MAX_CYCLES=200000`, same seed, same log |
-| small `saturate_cnt` (`+SAT_ALL`), whole run | 384.5 s | 195.4 s | the bench binaries |
-| small `staging`, `regs_upset`, `upset`, `ctx_reset`, whole runs, seed 1 | 28.8, 10.8, 6.7, 2.7 s | 18.4, 7.5, 4.7, 1.9 s | the bench binaries, same log |
-| large `fairness_share` 101, `fairness` 1, first 20,000 cycles | 59.7, 59.4 s | 32.0, 32.7 s | the bench binaries with `+MAX_CYCLES=20000` |
-
-What changed: backdoor writes into DUT state made from tasks (upsets, the commit-target,
-commit-state and training-counter forces, the reset-tree upsets, the reg_bus force loop) made
-Verilator evaluate most of the design's logic on every time step (both clock edges, every delay
-of the I2C controller); they now go through one change-triggered block in `tb_top.sv`. The
-context checker decodes its bank rows at the clock edge, the frame checker walks a frame once
-on its done cycle, and the I2C controller's tasks are not inlined (the unit bench's C++ was
-mostly copies of its bit slot). Every run compared gave the same log, line for line, on both
-benches. Flags are unchanged: the design code at -O2 compiles in 43 s where -O1 takes 26 s
-(one 3.5 MB file; its run-time gain was not measured), and the test code at -O0 would save
-about 8 s a file but needs its own precompiled header, so neither was taken. `make ci` now runs the unit coverage runs beside
-the test list.
-
-On 2 cores, estimated from CPU (`taskset -c 0,1 make ci` was not run: the machine was loaded):
-the parts above cut the simulator CPU of the list by about 40 % (the four small I2C runs, 2,274 s
-of the 6,257, by 43 %; the large fairness runs by 45 %; the other runs compared by 30 to 50 %), so
-about 2,500 s, the two bench builds by about 500 s and the instrumented trl_i2c build by about
-1,000 s (its old build was not timed whole; the mutants' copy of the same bench took 1,090 s in
-the clean-clone run). The run without the
-mutants then needs about 6,500 s of CPU instead of 10,500, about 55 minutes on 2 cores plus a
-few minutes of serial steps (the large bench's verilation, the coverage merge): about an hour,
-and with today's `make mutants` (about 1,100 s once its trl_i2c copy builds as fast) about 70
-minutes, inside the 120-minute limit. With the mutants that is about 7,600 s against 12,600 s
-before, 40 % less. The half-hour aim is not met on 2 cores; 8 cores were not measured. A clean
-clone starts with an empty object cache (it lives in the build tree), so CI gets no ccache hits.
-
 ## Synthesis
 
 `make synth` (outside CI) runs the stock OpenROAD flow's synthesis on ASAP7 from `syn/config.mk` and
@@ -442,8 +401,7 @@ Failing tests (in the suite, listed in `dv/tests/known_fail.txt`):
   where the model expects 0; the small build passes; cause not yet found.
 
 Missed or unmeasured targets:
-- CI time: 54 minutes on 8 cores to the coverage report in the last clean-clone run (aim: half an
-  hour); with the bench changes since, on 2 cores about an hour, with `make mutants` about 70
+- CI time: 54 minutes on 8 cores to the coverage report (aim: half an hour); on 2 cores about 90
   minutes, estimated from CPU times, not measured (CI time).
 - `make pnr`, the full-size synthesis and the netlist tests: above.
 
