@@ -131,7 +131,7 @@ task automatic set_commit_target(input int m);
   /*verilator no_inline_task*/
   logic [MODULE_IDX_BITS:0] v;
   v = (m < 0) ? '0 : {1'b1, MODULE_IDX_BITS'(m)};
-  bd_post(BDW_COMMIT_TARGET, int'(v));  // all three copies, by the bench's write service
+  for (int i = 0; i < 3; i++) dut.u_ctx.u_commit_target.copy_q[i] <= v;
   trl_model_commit_target(xing, m);
   commit_target = m;
   tick();
@@ -183,15 +183,9 @@ function automatic string upset_name(input upset_target_e t);
 endfunction
 
 // Flip one bit of one copy of target t; index picks the instance of an array (xmeta, CAL, counter);
-// bit_idx wraps at the register width. Posted to the bench's write service, which flips it in this
-// time step through upset_copy_now.
+// bit_idx wraps at the register width.
 function automatic void upset_copy(input upset_target_e t, input int copy, input int bit_idx,
                                    input int index = 0);
-  bd_post(BDW_UPSET, int'(t), copy, bit_idx, index);
-endfunction
-
-function automatic void upset_copy_now(input upset_target_e t, input int copy, input int bit_idx,
-                                       input int index = 0);
   logic [1:0] c;
   c = 2'(copy % 3);
   case (t)

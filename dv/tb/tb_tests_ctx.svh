@@ -1381,9 +1381,9 @@ task automatic do_ctx_garbage();
   end
   for (int i = 0; i < 3; i++) begin
     for (int n = 0; n < 4; n++) begin
-      upset_copy(UP_COMMIT_TARGET, i, lcg_range(rng, 0, MODULE_IDX_BITS));
-      upset_copy(UP_QUARANTINE, i, lcg_range(rng, 0, NUM_MODULES - 1));
-      upset_copy(UP_SEL_STAGING, i, lcg_range(rng, 0, NUM_MODULES - 1));
+      `TB_FLIP(dut.u_ctx.u_commit_target, 2'(i), lcg_range(rng, 0, MODULE_IDX_BITS));
+      `TB_FLIP(dut.u_ctx.u_quarantine, 2'(i), lcg_range(rng, 0, NUM_MODULES - 1));
+      `TB_FLIP(dut.u_ctx.u_sel_staging, 2'(i), lcg_range(rng, 0, NUM_MODULES - 1));
     end
   end
 endtask
@@ -1612,7 +1612,7 @@ task automatic test_ctx_wdog_force();
   reg_write(REG_ERR_CODE, 0, 0);
   run_to(xing + 1, 5);
   f = xing;
-  bd_post(BDW_COMMIT_STATE, int'(CS_CHECKING));  // copies 0 and 1
+  for (int i = 0; i < 2; i++) dut.u_ctx.u_commit.u_state.copy_q[i] <= CS_CHECKING;
   trl_model_commit_force(f, 4, CS_CHECKING);  // lands in (f, 4)
   seen_loading = -1;
   for (int n = 0; n < 8 && seen_loading < 0; n++) begin

@@ -10,19 +10,34 @@ localparam int RST_CFG_CAL_READS = 4;  // CAL cells read back per module
 int rst_cfg_addr[$];  // configuration registers compared before and after the upsets
 
 // Synchronizer k, flop stage: written low on the cycle being driven; the next edge reloads it,
-// so the voters see it low for one cycle, as after an upset. Written by the bench's write service.
+// so the voters see it low for one cycle, as after an upset. Generate indices must be constant.
 task automatic rst_sync_upset(input int k, input int stage);
   /*verilator no_inline_task*/
-  bd_post(BDW_RST_SYNC, k * RST_SYNC_STAGES + stage);
+  case (k * RST_SYNC_STAGES + stage)
+    0: dut.g_rst[0].u_sync.sync_q[0] <= 1'b0;
+    1: dut.g_rst[0].u_sync.sync_q[1] <= 1'b0;
+    2: dut.g_rst[1].u_sync.sync_q[0] <= 1'b0;
+    3: dut.g_rst[1].u_sync.sync_q[1] <= 1'b0;
+    4: dut.g_rst[2].u_sync.sync_q[0] <= 1'b0;
+    default: dut.g_rst[2].u_sync.sync_q[1] <= 1'b0;
+  endcase
 endtask
 
 // Reset voter of copy k forced low from this falling edge to the next: copy k of every
 // triplicated register sees one reset edge.
 task automatic rst_vote_upset(input int k);
   /*verilator no_inline_task*/
-  bd_post(BDW_RST_FORCE, k);
+  case (k)
+    0: force dut.g_rst[0].u_vote.rst_no = 1'b0;
+    1: force dut.g_rst[1].u_vote.rst_no = 1'b0;
+    default: force dut.g_rst[2].u_vote.rst_no = 1'b0;
+  endcase
   tick();
-  bd_post(BDW_RST_RELEASE, k);
+  case (k)
+    0: release dut.g_rst[0].u_vote.rst_no;
+    1: release dut.g_rst[1].u_vote.rst_no;
+    default: release dut.g_rst[2].u_vote.rst_no;
+  endcase
 endtask
 
 // Configuration registers read back in one list (every one also checked against the model).

@@ -191,24 +191,20 @@ module tb_top;
   reg_path_e reg_path = PATH_BACKDOOR;  // route of untimed accesses; timed ones use the backdoor
   bit        bd_force = 1;
 
-  // Forced from blocks that never wait (see the backdoor write service below); bd_force starts 1.
   initial begin
-    force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
-    force dut.u_i2c.reg_bus.req_write = bd_req_write;
-    force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
-    force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
-  end
-  always @(bd_force) begin
-    if (bd_force) begin
-      force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
-      force dut.u_i2c.reg_bus.req_write = bd_req_write;
-      force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
-      force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
-    end else begin
-      release dut.u_i2c.reg_bus.req_valid;
-      release dut.u_i2c.reg_bus.req_write;
-      release dut.u_i2c.reg_bus.req_addr;
-      release dut.u_i2c.reg_bus.req_wdata;
+    forever begin
+      if (bd_force) begin
+        force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
+        force dut.u_i2c.reg_bus.req_write = bd_req_write;
+        force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
+        force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
+      end else begin
+        release dut.u_i2c.reg_bus.req_valid;
+        release dut.u_i2c.reg_bus.req_write;
+        release dut.u_i2c.reg_bus.req_addr;
+        release dut.u_i2c.reg_bus.req_wdata;
+      end
+      @(bd_force);
     end
   end
 
@@ -254,7 +250,6 @@ module tb_top;
 
   // ---------------------------------------------------------------- upset backdoor
   // One bit of one copy of a trl_tmr_reg (Test access); the bit index wraps at the register width.
-  // For blocks that never wait; tasks flip through upset_copy (the write service below).
 `define TB_FLIP(reg_path, copy, bit_idx) \
     reg_path.copy_q[copy][(bit_idx) % $bits(reg_path.copy_q[0])] <= \
         ~reg_path.copy_q[copy][(bit_idx) % $bits(reg_path.copy_q[0])]
@@ -283,37 +278,6 @@ module tb_top;
       end
     end
   end
-
-  // ---------------------------------------------------------------- backdoor write service
-  // Tasks post writes of DUT state here; bd_apply makes them in the same time step. A write made
-  // inside a task (a process that waits) puts all logic it feeds on the triggers of every waiting
-  // process, and Verilator then evaluates that logic on every time step: half the run time.
-  typedef enum int {
-    BDW_UPSET,          // upset_copy_now(arg, copy, bit_idx, index)
-    BDW_COMMIT_TARGET,  // all three copies of the commit target <= arg
-    BDW_COMMIT_STATE,   // copies 0 and 1 of the commit FSM state <= arg
-    BDW_TRAIN_LEFT,     // copies 0 and 1 of the training counter <= arg
-    BDW_RST_SYNC,       // reset synchronizer flop arg (k * stages + stage) <= 0
-    BDW_RST_FORCE,      // reset voter output of copy arg forced low
-    BDW_RST_RELEASE     // and released
-  } bd_write_e;
-
-  typedef struct {
-    bd_write_e op;
-    int        arg;
-    int        copy;
-    int        bit_idx;
-    int        index;
-  } bd_write_t;
-
-  bd_write_t bd_write_q[$];
-  int        bd_write_id = 0;
-
-  function automatic void bd_post(input bd_write_e op, input int arg, input int copy = 0,
-                                  input int bit_idx = 0, input int index = 0);
-    bd_write_q.push_back('{op: op, arg: arg, copy: copy, bit_idx: bit_idx, index: index});
-    bd_write_id++;
-  endfunction
 
   // ---------------------------------------------------------------- monitor and measurements
   logic [LANE_BITS-1:0] seen_words       [ LINK_WORDS];
@@ -1174,49 +1138,6 @@ module tb_top;
   `include "tb_tests_closure_a.svh"
   `include "tb_tests_pack_resync.svh"
   `include "tb_tests_closure_b.svh"
-
-  always @(bd_write_id) begin : bd_apply
-    bd_write_t w;
-    while (bd_write_q.size() != 0) begin
-      w = bd_write_q.pop_front();
-      case (w.op)
-        BDW_UPSET: upset_copy_now(upset_target_e'(w.arg), w.copy, w.bit_idx, w.index);
-        BDW_COMMIT_TARGET: begin
-          for (int i = 0; i < 3; i++)
-          dut.u_ctx.u_commit_target.copy_q[i] <= (MODULE_IDX_BITS + 1)'(w.arg);
-        end
-        BDW_COMMIT_STATE: begin
-          for (int i = 0; i < 2; i++)
-          dut.u_ctx.u_commit.u_state.copy_q[i] <= COMMIT_STATE_BITS'(w.arg);
-        end
-        BDW_TRAIN_LEFT: begin
-          for (int i = 0; i < 2; i++) dut.u_fc.u_train_left.copy_q[i] <= TRAIN_LEN_BITS'(w.arg);
-        end
-        BDW_RST_SYNC:
-        case (w.arg)  // generate indices must be constant
-          0: dut.g_rst[0].u_sync.sync_q[0] <= 1'b0;
-          1: dut.g_rst[0].u_sync.sync_q[1] <= 1'b0;
-          2: dut.g_rst[1].u_sync.sync_q[0] <= 1'b0;
-          3: dut.g_rst[1].u_sync.sync_q[1] <= 1'b0;
-          4: dut.g_rst[2].u_sync.sync_q[0] <= 1'b0;
-          default: dut.g_rst[2].u_sync.sync_q[1] <= 1'b0;
-        endcase
-        BDW_RST_FORCE:
-        case (w.arg)
-          0: force dut.g_rst[0].u_vote.rst_no = 1'b0;
-          1: force dut.g_rst[1].u_vote.rst_no = 1'b0;
-          default: force dut.g_rst[2].u_vote.rst_no = 1'b0;
-        endcase
-        BDW_RST_RELEASE:
-        case (w.arg)
-          0: release dut.g_rst[0].u_vote.rst_no;
-          1: release dut.g_rst[1].u_vote.rst_no;
-          default: release dut.g_rst[2].u_vote.rst_no;
-        endcase
-        default: ;
-      endcase
-    end
-  end
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
