@@ -6,10 +6,13 @@
 /* verilator lint_off WIDTHEXPAND */
 
 // ================================================================ cover: per-crossing crosses
-// commit state x state of the target's frame (quarantined, own bank, staging) x fast-command
-// class x clear busy x training, from the model's CTX_STATUS after step t and frame t.
+// commit state x the target's frame quarantined or not x fast-command class x clear busy x
+// training, from the model's CTX_STATUS after step t and frame t. Which bank an unquarantined
+// target frame reads is fixed by the state (staging in SWAP and COPY, its own bank otherwise:
+// Commit timing) and checked by a_view_bank, so the cross does not split it: as a coordinate it
+// made 168 of 504 bins impossible.
 localparam int COV_STATES = 7;
-localparam int COV_TARGET = 3;
+localparam int COV_TARGET = 2;
 localparam int COV_FC = 6;
 localparam int COV_BINS = COV_STATES * COV_TARGET * COV_FC * 2 * 2;
 int cov_hits[COV_BINS];
@@ -22,7 +25,7 @@ covergroup cg_ctx_t with function sample (int state, int target, int fc, bit cle
     bins idle = {0}; bins loading = {1}; bins checking = {2}; bins armed = {3}; bins swap = {4};
     bins copy = {5}; bins ret = {6};
   }
-  tg: coverpoint target {bins quar = {0}; bins own = {1}; bins staging = {2};}
+  tg: coverpoint target {bins quar = {0}; bins active = {1};}
   fcc: coverpoint fc {
     bins fc_none = {0}; bins bcr = {1}; bins resync = {2}; bins test = {3}; bins link_reset = {4};
     bins invalid = {5};
@@ -49,7 +52,7 @@ function automatic void cover_sample(input int t, input int train);
   tm = int'((sts >> CTXS_TARGET_LSB) & 15);
   if (tm >= NUM_MODULES) tm = 0;
   trl_model_frame_info(t, tm, info);
-  ts = (info[0] != 0) ? 0 : (info[1] == STAGING_BANK) ? 2 : 1;
+  ts = (info[0] != 0) ? 0 : 1;
   idx = (((cs * COV_TARGET + ts) * COV_FC + fcc) * 2 + int'(sts[CTXS_CLEAR_BUSY])) * 2 +
       int'(train != 0);
   cov_hits[idx]++;
