@@ -117,9 +117,11 @@ i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): 
 formal props        ``trl_formal_props``, ``trl_formal_ctx_props`` (bound): the formal proofs'
                     commit, check, context-store and packer properties as concurrent SVA in
                     every simulation (Formal, Context store proofs)
-cover               per frame, from the model: commit state x state of the target's frame
-                    (quarantined, own bank, staging) x fast-command class x clear busy x
-                    training, 504 bins; and the control-register cross (360 bins, below).
+cover               per frame, from the model: commit state x the target's frame quarantined
+                    or not x fast-command class x clear busy x training, 336 bins (the bank
+                    an unquarantined target frame reads follows from the state, Commit
+                    timing, and a_view_bank checks it); and the control-register cross (360
+                    bins, below).
                     Each is counted twice: plain arrays, whose ``COVER ctx cross
                     hits/total`` line the runner shows per run, and a cover group
                     (``cg_ctx``, ``cg_regs``) whose bins ``make coverage`` merges over the
