@@ -352,6 +352,13 @@ ctx_read_reserved   both   reads of reserved context addresses (window word 180 
                            with data 0, ERR_CODE captures code and address
 cover_ctx           both   random commands (some refused), staging by backdoor, random fast
                            commands with LINK_RESET, flips, releases while IDLE: the COVER cross
+cover_walk          small  commit FSM walked through every state by commands (some refused,
+                           staging by backdoor), target quarantined after half the SWAPs, module
+                           clears in CHECKING and later states, quarantine profiles (none, some,
+                           all) set while IDLE, a single-bit flip in half the crossings, CTRL,
+                           TEST_PATTERN, ORBIT_LEN (short, long with BCR boundaries) and
+                           TRAIN_LEN 0..6 changed while IDLE; each crossing's fast command the
+                           class whose predicted bins of both crosses this run has hit least
 ==================  =====  ======================================================================
 
 I2C tests

@@ -1138,6 +1138,7 @@ module tb_top;
   `include "tb_tests_closure_a.svh"
   `include "tb_tests_pack_resync.svh"
   `include "tb_tests_closure_b.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -1175,6 +1176,7 @@ module tb_top;
     else if (test_name == "clear_upset") run_clear_upset();  // in tb_upset_regs.svh
     else if (pack_resync_test_known(test_name)) run_pack_resync_test(test_name);  // in tb_tests_pack_resync.svh
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
+    else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
     else run_test(test_name);
   end
 endmodule
