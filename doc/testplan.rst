@@ -548,6 +548,9 @@ under 9 s. Not measured on this build: the large runs (no large binary was built
 branch), ``i2c_ops`` and ``i2c_ops_clear`` (stopped by the earlier 1,800-s wall guard after 7
 minutes of CPU on the loaded machine) and the other 45 small runs (stopped unfinished).
 
+``cover_walk`` 1..10 (added after that run; instrumented small build of this branch, load about
+22): 14.1 to 15.7 s of CPU each, 147 s together.
+
 No seed is cut. The clean-clone CI run of commit a57a52c measured the whole list: 159 runs,
 6,257 s of simulator CPU in all (the four small I2C runs 2,274 s of it, the longest
 ``small/i2c_ops`` 727 s), 987 s wall on 8 cores with the unit runs and the coverage report
@@ -594,6 +597,31 @@ that cannot occur are listed in ``dv/cov/waivers.txt``, one pattern per line wit
 from the specification. No ``coverage_off`` comment is in ``rtl/``. The
 uncovered lines and branch arms are listed in ``build/cov/holes.txt``, the annotated sources in
 ``build/cov/annotate``.
+
+Cover bins, 19 December: the runs below merged with ``verilator_coverage --write``, reported
+with ``--report summary,hier`` and counted by ``cov_units.py`` with the branch's
+``dv/cov/waivers.txt`` (cover groups' bins and the top bench's cover properties; a bin is a
+hierarchy point of one). "Small list" is every ``small`` line of ``dv/tb/tests.txt`` but the I2C
+pin runs and ``ctx_read_refused`` (about 40 minutes of CPU on this machine, not run); the large
+runs and the unit benches were not run either.
+
+==========================================  =====  ========  ================================
+runs                                        hit    excluded  neither hit nor excluded
+==========================================  =====  ========  ================================
+main, clean-clone CI ``make coverage``      --     144       488
+main's bench (5db529e), small list          372    144       498
+this bench, small list with ``cover_walk``  829    0         16: context cross 2, register
+1..10                                                        cross 3, I2C checker covers 11
+==========================================  =====  ========  ================================
+
+Of the 16, ``copy_x_active_x_bcr_x_clr_busy_x_tr_on`` and ``swap_x_quar_x_bcr_x_clr_busy_x_tr_on``
+(a BCR in COPY, or in SWAP after a QUARANTINE of the target, while a module clear runs and
+training is on) and the register cross's all-active, TEST_PATTERN, corrected frames in CHECKING
+(``rc_off``, both orbits) and ARMED (``rc_on``, short orbit) can occur by the Commands and
+Commit timing tables and are not yet hit. The eleven ``trl_i2c_checker`` covers (partial words,
+pointer after a refusal and its wrap, refused read word, watchdog trip and release, an upset
+word, no drive for another address, a broken byte) need pin traffic, and the pin runs were left
+out. None is excluded; the listed miss in ``dv/cov/waivers.txt`` carries the count.
 
 Formal
 ======
