@@ -126,9 +126,11 @@ i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): 
 formal props        ``trl_formal_props``, ``trl_formal_ctx_props`` (bound): the formal proofs'
                     commit, check, context-store and packer properties as concurrent SVA in
                     every simulation (Formal, Context store proofs)
-cover               per frame, from the model: commit state x state of the target's frame
-                    (quarantined, own bank, staging) x fast-command class x clear busy x
-                    training, 504 bins; and the control-register cross (360 bins, below).
+cover               per frame, from the model: commit state x the target's frame quarantined
+                    or not x fast-command class x clear busy x training, 336 bins (the bank
+                    an unquarantined target frame reads follows from the state, Commit
+                    timing, and a_view_bank checks it); and the control-register cross (360
+                    bins, below).
                     Each is counted twice: plain arrays, whose ``COVER ctx cross
                     hits/total`` line the runner shows per run, and a cover group
                     (``cg_ctx``, ``cg_regs``) whose bins ``make coverage`` merges over the
@@ -400,6 +402,13 @@ ctx_cov_wdog        small  two copies of ``u_clear.u_state`` forced to no state 
                            ``u_commit.u_state`` forced to SWAP, COPY, RETURN (IDLE after 24,
                            target quarantined) and ARMED (LOADING after ORBIT_LEN + 16, RESULT
                            WATCHDOG); then a commit
+cover_walk          small  commit FSM walked through every state by commands (some refused,
+                           staging by backdoor), target quarantined after half the SWAPs, module
+                           clears in CHECKING and later states, quarantine profiles (none, some,
+                           all) set while IDLE, a single-bit flip in half the crossings, CTRL,
+                           TEST_PATTERN, ORBIT_LEN (short, long with BCR boundaries) and
+                           TRAIN_LEN 0..6 changed while IDLE; each crossing's fast command the
+                           class whose predicted bins of both crosses this run has hit least
 ==================  =====  ======================================================================
 
 I2C tests
@@ -590,6 +599,9 @@ under 9 s. Not measured on this build: the large runs (no large binary was built
 branch), ``i2c_ops`` and ``i2c_ops_clear`` (stopped by the earlier 1,800-s wall guard after 7
 minutes of CPU on the loaded machine) and the other 45 small runs (stopped unfinished).
 
+``cover_walk`` 1..10 (added after that run; instrumented small build of this branch, load about
+22): 14.1 to 15.7 s of CPU each, 147 s together.
+
 No seed is cut. The clean-clone CI run of commit a57a52c measured the whole list: 159 runs,
 6,257 s of simulator CPU in all (the four small I2C runs 2,274 s of it, the longest
 ``small/i2c_ops`` 727 s), 987 s wall on 8 cores with the unit runs and the coverage report
@@ -638,6 +650,31 @@ that cannot occur are listed in ``dv/cov/waivers.txt``, one pattern per line wit
 from the specification. No ``coverage_off`` comment is in ``rtl/``. The
 uncovered lines and branch arms are listed in ``build/cov/holes.txt``, the annotated sources in
 ``build/cov/annotate``.
+
+Cover bins, 19 December: the runs below merged with ``verilator_coverage --write``, reported
+with ``--report summary,hier`` and counted by ``cov_units.py`` with the branch's
+``dv/cov/waivers.txt`` (cover groups' bins and the top bench's cover properties; a bin is a
+hierarchy point of one). "Small list" is every ``small`` line of ``dv/tb/tests.txt`` but the I2C
+pin runs and ``ctx_read_refused`` (about 40 minutes of CPU on this machine, not run); the large
+runs and the unit benches were not run either.
+
+==========================================  =====  ========  ================================
+runs                                        hit    excluded  neither hit nor excluded
+==========================================  =====  ========  ================================
+main, clean-clone CI ``make coverage``      --     144       488
+main's bench (5db529e), small list          372    144       498
+this bench, small list with ``cover_walk``  829    0         16: context cross 2, register
+1..10                                                        cross 3, I2C checker covers 11
+==========================================  =====  ========  ================================
+
+Of the 16, ``copy_x_active_x_bcr_x_clr_busy_x_tr_on`` and ``swap_x_quar_x_bcr_x_clr_busy_x_tr_on``
+(a BCR in COPY, or in SWAP after a QUARANTINE of the target, while a module clear runs and
+training is on) and the register cross's all-active, TEST_PATTERN, corrected frames in CHECKING
+(``rc_off``, both orbits) and ARMED (``rc_on``, short orbit) can occur by the Commands and
+Commit timing tables and are not yet hit. The eleven ``trl_i2c_checker`` covers (partial words,
+pointer after a refusal and its wrap, refused read word, watchdog trip and release, an upset
+word, no drive for another address, a broken byte) need pin traffic, and the pin runs were left
+out. None is excluded; the listed miss in ``dv/cov/waivers.txt`` carries the count.
 
 Formal
 ======

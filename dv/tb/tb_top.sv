@@ -1149,6 +1149,7 @@ module tb_top;
 `ifndef TB_FC_NETLIST
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
 `endif
+  `include "tb_tests_cover.svh"
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -1191,6 +1192,7 @@ module tb_top;
 `ifndef TB_FC_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
 `endif
+    else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
     else run_test(test_name);
   end
 endmodule
