@@ -1819,8 +1819,13 @@ static void store_present(int t) {
       int status = st->pipe_status[slot][bank][w];
       unsigned data = st->pipe_data[slot][bank][w];
       int idx = CTX_WORDS * row + w;
-      frame_read_t *f = is_layer1_word(row, w) ? f1 : f2;
-      if (f) {
+      /* row 8's parameter word is in both views (Streams and selects) */
+      int in_l1 = is_layer1_word(row, w);
+      int in_l2 = !in_l1 || (w == PARAM_WORD && row == 8);
+      frame_read_t *views[2] = {in_l1 ? f1 : NULL, in_l2 ? f2 : NULL};
+      for (int v = 0; v < 2; v++) {
+        frame_read_t *f = views[v];
+        if (!f) continue;
         f->data[bank][idx] = data;
         if (status == 1) f->corrected[bank] = 1;
         if (status == 2) f->poison[bank] = 1;

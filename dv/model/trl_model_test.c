@@ -1528,19 +1528,19 @@ static void test_ctx_clear(void) {
 /* Scrub and view timing of single flips; write-backs blocked by writes. */
 static void test_ctx_scrub(void) {
   static const struct {
-    int x, p, row, word, bit, frame;
+    int x, p, row, word, bit, frame, frame_l2;  /* frame_l2: the layer-2 view's frame, or -1 */
   } flips[] = {
-      {10, 0, 3, 0, 5, 8},     /* layer-1 word, read (10, 3) */
-      {20, 5, 3, 0, 5, 19},    /* after the read: next crossing */
-      {30, 3, 3, 0, 5, 28},    /* during the read cycle: seen */
-      {40, 4, 3, 0, 5, 39},    /* a cycle later: next crossing */
-      {50, 0, 5, 2, 7, 47},    /* layer-2 word, row >= 3 */
-      {60, 0, 1, 2, 7, 56},    /* layer-2 word, row <= 2 */
-      {70, 9, 8, 17, 0, 69},   /* parameter word 8: layer-1 view */
-      {80, 2, 2, 17, 9, 76},   /* parameter word 2: layer-2 view */
-      {90, 0, 9, 0, 1, 88},    /* row 9 word 0 */
-      {100, 0, 0, 17, 3, 98},  /* parameter word 0: layer-1 view */
-      {110, 0, 6, 10, 35, 107} /* check bit, layer-2 word */
+      {10, 0, 3, 0, 5, 8, -1},     /* layer-1 word, read (10, 3) */
+      {20, 5, 3, 0, 5, 19, -1},    /* after the read: next crossing */
+      {30, 3, 3, 0, 5, 28, -1},    /* during the read cycle: seen */
+      {40, 4, 3, 0, 5, 39, -1},    /* a cycle later: next crossing */
+      {50, 0, 5, 2, 7, 47, -1},    /* layer-2 word, row >= 3 */
+      {60, 0, 1, 2, 7, 56, -1},    /* layer-2 word, row <= 2 */
+      {70, 9, 8, 17, 0, 69, 68},   /* parameter word 8: both views, so two frames */
+      {80, 2, 2, 17, 9, 76, -1},   /* parameter word 2: layer-2 view */
+      {90, 0, 9, 0, 1, 88, -1},    /* row 9 word 0 */
+      {100, 0, 0, 17, 3, 98, -1},  /* parameter word 0: layer-1 view */
+      {110, 0, 6, 10, 35, 107, -1} /* check bit, layer-2 word */
   };
   int n_flips = (int)(sizeof(flips) / sizeof(flips[0]));
   cx_reset();
@@ -1557,11 +1557,11 @@ static void test_ctx_scrub(void) {
     char what[96];
     int ok = 1;
     for (int t = flips[i].frame - 3; t <= flips[i].frame + 3; t++) {
-      int expect = t == flips[i].frame;
+      int expect = t == flips[i].frame || t == flips[i].frame_l2;
       if ((int)(header_of(t, 0) & 1u) != expect) ok = 0;
     }
-    sprintf(what, "flip (%d, %d) row %d word %d: C on frame %d only", flips[i].x, flips[i].p,
-            flips[i].row, flips[i].word, flips[i].frame);
+    sprintf(what, "flip (%d, %d) row %d word %d: C on frame %d (and %d) only", flips[i].x,
+            flips[i].p, flips[i].row, flips[i].word, flips[i].frame, flips[i].frame_l2);
     check(ok, what);
   }
   check(rd(130, 0, A_CORR_CNT(0)) == (unsigned)n_flips && rd(130, 1, A_CORR_CNT(1)) == 0,
