@@ -974,7 +974,6 @@ typedef struct {
 
   /* register bus view, request by request */
   view_t bus;
-  size_t bus_clr_next;
   int sticky_reg;
   unsigned err_code;
   int err_code_t;      /* cycle ERR_CODE was captured */
@@ -1287,18 +1286,6 @@ static int event_in(int id, int lo, int hi) {
   return 0;
 }
 
-/* ERR_CODE and ERR_STATUS.REG clears committed up to aligned crossing limit. */
-static void bus_clears_upto(int limit) {
-  while (model.bus_clr_next < model.wlog_n && model.wlog[model.bus_clr_next].in_force <= limit) {
-    const write_t *w = &model.wlog[model.bus_clr_next++];
-    if (w->reg.id == R_ERR_STATUS && ((w->data >> ERRS_REG) & 1u)) model.sticky_reg = 0;
-    if (w->reg.id == R_ERR_CODE) {
-      model.err_code = 0;
-      model.err_code_open = 0;
-    }
-  }
-}
-
 /* An async error at cycle t (commit result or watchdog); slack: cycles either side the spec
  * leaves open. */
 static void async_error(int code, unsigned addr, int t, int slack) {
@@ -1309,7 +1296,6 @@ static void async_error(int code, unsigned addr, int t, int slack) {
   } else {
     return;
   }
-  bus_clears_upto(t / 10 - 1);
   if (model.err_code == 0) {
     model.err_code = (unsigned)code | (addr << 16);
     model.err_code_t = t;
@@ -1987,7 +1973,6 @@ static void view_advance(view_t *view, int limit) {
     const write_t *w = &model.wlog[view->next++];
     cfg_write(&view->cfg, &w->reg, w->data);
   }
-  if (view == &model.bus) bus_clears_upto(limit);
 }
 
 static void process_one(int k) {
@@ -2355,6 +2340,12 @@ int trl_model_reg_write(int xing, int phase, int addr, unsigned int data) {
   w->reg = r;
   w->data = data;
   if (model.locked) model.last_write = in_force;  /* pending until its commit */
+  /* ERR_CODE and ERR_STATUS.REG clears act at once: a refusal after one is captured */
+  if (r.id == R_ERR_CODE) {
+    model.err_code = 0;
+    model.err_code_open = 0;
+  }
+  if (r.id == R_ERR_STATUS && ((data >> ERRS_REG) & 1u)) model.sticky_reg = 0;
   return 0;
 }
 
@@ -2454,7 +2445,6 @@ void trl_model_i2c_event(int xing, int phase, int slack, int code, int addr) {
     return;
   }
   sticky_event(CN_ERR_I2C, t, t + slack);
-  bus_clears_upto(x - 1);
   if (model.err_code == 0) {
     model.err_code = (unsigned)code | (((unsigned)addr & 0xFFFFu) << 16);
     model.err_code_t = t;

@@ -20,7 +20,8 @@
  *   of an accepted one (a refused write does not count; a phase-9 write and one of the next
  *   crossing are both accepted, both in force from the next crossing, applied in request
  *   order). Writes before the lock commit at once, are in force from crossing 0, never busy. A refusal sets ERR_STATUS.REG and
- *   ERR_CODE at once.
+ *   ERR_CODE at once, and their clears (ERR_CODE, ERR_STATUS.REG) act at once: a refusal
+ *   requested after a clear is captured, in the same crossing too.
  * - module state given for aligned crossing t counts as set at phase 2 of crossing t: MOD_STATE
  *   reads and the ALIGN_DELAY check on (j, p) use the state of aligned crossing j for p >= 2,
  *   j-1 for p < 2, and before the lock that of aligned crossing 0.

@@ -863,6 +863,24 @@ static void test_registers(void) {
       trl_model_reg_read(12, 6, 0x0024, &rdata);
       check(rdata == 0xDu, "MOD_STATE shows module 1 released");
     }
+    if (k == 14) {  /* ERR_CODE and ERR_STATUS.REG clears act at once */
+      check(trl_model_reg_write(14, 2, 0x001C, 0) == 0 && trl_model_reg_write(14, 3, 0x0018, 1) == 0x04,
+            "ERR_CODE clear, then a refused write in its crossing");
+      trl_model_reg_read(14, 5, 0x001C, &rdata);
+      check(rdata == (0x4u | (0x0018u << 16)), "a refusal after an ERR_CODE clear is captured");
+    }
+    if (k == 15) check(trl_model_reg_write(15, 9, 0x001C, 0) == 0, "ERR_CODE clear on phase 9");
+    if (k == 16) {
+      check(trl_model_reg_read(16, 2, 0x4001, &rdata) == 0x0A, "refused read after the phase-9 clear");
+    }
+    if (k == 17) {
+      trl_model_reg_read(17, 0, 0x001C, &rdata);
+      check(rdata == (0xAu | (0x4001u << 16)), "the refused read after a phase-9 clear is captured");
+      trl_model_reg_write(17, 1, 0x0018, 1);
+      trl_model_reg_read(17, 2, 0x0018, &rdata);
+      check(!(rdata & 1u), "ERR_STATUS.REG clear seen by the next read");
+      trl_model_reg_read(17, 3, 0x0001, &rdata);  /* REG set again for the checks below */
+    }
     if (k == 20) {
       trl_model_reg_read(20, 0, 0x0208, &rdata);
       check(rdata == 1, "FRAME_ERR_CNT one missing beat");
