@@ -68,7 +68,10 @@ enum {
 #define ADDR_CTX_CMD 0x0080u
 #define ADDR_WDOG_LAST 0x02D4u
 #define WDOG_ID_COMMIT 1u
+#define WDOG_ID_TRAINING 3u
 #define WDOG_ID_I2C 5u
+/* Training watchdog trip: cycles either side left open (the trip crossing is open by one). */
+#define TRAIN_WDOG_SLACK (2 * CYCLES_PER_XING)
 
 enum {
   ERRS_REG = 0,
@@ -730,6 +733,7 @@ typedef struct {
   unsigned char sel[MAX_MODULES];
   int target;  /* commit target, -1 none */
   int bc;
+  int train;   /* training frame */
   unsigned status;
   acc_view_t cmd_view;   /* after the step's command, before the FSM's own transition */
   acc_view_t full_view;  /* after the whole step */
@@ -960,6 +964,11 @@ typedef struct {
   int processed;
   pack_state_t pack;
   int train_left;
+  int train_run;          /* crossings trained in the present window */
+  int train_bound;        /* its watchdog bound, TRAIN_LEN + 1 at the window's start */
+  int train_force_from;   /* aligned crossing a forced counter acts from, -1 none */
+  int train_force_left;
+  int train_open;         /* frame a watchdog trip leaves open, -1 none */
   result_t result[RING];
 
   /* counters and sticky bits, crossing by crossing */
@@ -1052,6 +1061,8 @@ void trl_model_reset(int num_modules) {
   cfg_reset(&model.stv.cfg);
   model.processed = -1;
   model.finalized = -1;
+  model.train_force_from = -1;
+  model.train_open = -1;
   model.err_code_t = -1000;
   store_reset();
 }
@@ -1131,6 +1142,22 @@ void trl_model_commit_force(int xing, int phase, int state) {
   }
   model.force[i].t = t;
   model.force[i].state = state;
+}
+
+void trl_model_train_force(int xing, int phase, int left) {
+  ensure_ready();
+  if (!model.locked || xing < 0) return;
+  if (phase < 2) {
+    fprintf(stderr, "trl_model: training counter forced on phase %d, taken from crossing %d\n", phase,
+            xing + 1);
+  }
+  int from = xing + 1;
+  if (from <= model.st.steps_done) {
+    fprintf(stderr, "trl_model: training counter forced for crossing %d after its step\n", from);
+    from = model.st.steps_done + 1;
+  }
+  model.train_force_from = from;
+  model.train_force_left = left < 0 ? 0 : left;
 }
 
 /* ------------------------------------------------------------------ context store: banks */
@@ -1676,6 +1703,43 @@ static void fill_view(acc_view_t *v, const unsigned char *quar, int busy) {
 
 /* Step k at the edge t = 10 (k + 1): BC, backdoor state, command, transition, automatic
  * quarantine; the state left is that of frame k. */
+/* Training window of aligned crossing k (LINK_RESET, TRAIN_LEN) and its watchdog (Watchdogs,
+ * id 3): at most TRAIN_LEN + 1 crossings, TRAIN_LEN as in force where the window starts. Only a
+ * forced counter reaches the bound; the trip ends training from crossing k and leaves open
+ * whether frame k - 1 trained (the frame and its TRAIN_DROP_CNT count). */
+static int train_window(int k, int code, const cfg_t *cfg, int t) {
+  store_t *st = &model.st;
+  if (model.train_force_from >= 0 && k >= model.train_force_from) {
+    model.train_left = model.train_force_left;
+    model.train_force_from = -1;
+  }
+  if (code == FC_LINK_RESET) {  /* starts or restarts the window */
+    model.train_left = (int)cfg->train_len;
+    model.train_run = 0;
+  }
+  if (model.train_left > 0 && model.train_run == 0) model.train_bound = (int)cfg->train_len + 1;
+  if (model.train_left > 0 && model.train_run >= model.train_bound) {
+    model.train_left = 0;
+    model.train_open = k - 1;
+    if (model.err_code != 0 && !model.err_code_async && t - model.err_code_t <= TRAIN_WDOG_SLACK) {
+      model.err_code_open = 1;  /* a refusal just before may come after the trip */
+    }
+    async_error(ERR_WATCHDOG, ADDR_WDOG_LAST, t, TRAIN_WDOG_SLACK);
+    st->live[CN_WDOG_TRIP] = sat_add(st->live[CN_WDOG_TRIP], 1);
+    note_event(CN_WDOG_TRIP, t - TRAIN_WDOG_SLACK, t + TRAIN_WDOG_SLACK);
+    st->live[CN_WDOG_LAST] = WDOG_ID_TRAINING;
+    note_event(CN_WDOG_LAST, t - TRAIN_WDOG_SLACK, t + TRAIN_WDOG_SLACK);
+  }
+  int train = model.train_left > 0;
+  if (train) {
+    model.train_left--;
+    model.train_run++;
+  } else {
+    model.train_run = 0;
+  }
+  return train;
+}
+
 static void store_step(int k, int t) {
   store_t *st = &model.st;
   const build_t *b = &model.build;
@@ -1715,6 +1779,7 @@ static void store_step(int k, int t) {
   } else {
     st->bc = ((unsigned)st->bc + 1u >= cfg->orbit_len) ? 0 : st->bc + 1;
   }
+  s->train = train_window(k, code, cfg, t);
   commit_transition(k, t);
   /* automatic quarantine: uncorrectable word presented in crossing k in the bank frame k reads */
   if (st->upres_tag[k % XRING] == k) {
@@ -1988,9 +2053,7 @@ static void process_one(int k) {
   if (s->tag != k || f->tag != k) fprintf(stderr, "trl_model: context of frame %d missing\n", k);
 
   int code = (model.fc[k % RING].tag == k) ? model.fc[k % RING].code : -1;
-  if (code == FC_LINK_RESET) model.train_left = (int)cfg->train_len;
-  int train = model.train_left > 0;
-  if (train) model.train_left--;
+  int train = s->train;
   int test = code == FC_TEST;
   int resync = code == FC_RESYNC;
 
@@ -2520,6 +2583,19 @@ static int cnt_open_at(int id, int x) {
   return s->lo >= 0 && s->lo <= 10 * x + 9 && s->hi > 10 * x;
 }
 
+/* TRAIN_DROP_CNT read in crossing x: the open frame of a training watchdog trip is counted
+ * (or not) around crossing open + TRAIN_COUNT_LAG, until a clear in force after that. */
+static int train_count_open(int x) {
+  int counted = model.train_open + TRAIN_COUNT_LAG;
+  if (model.train_open < 0 || x < counted - 1) return 0;
+  for (size_t i = model.wlog_n; i-- > 0;) {
+    const write_t *w = &model.wlog[i];
+    if (w->in_force <= counted) break;
+    if (w->reg.id == R_TRAIN_DROP_CNT && w->in_force < x) return 0;
+  }
+  return 1;
+}
+
 unsigned int trl_model_read_care(int xing, int phase, int addr) {
   ensure_ready();
   if (!model.locked) return 0xFFFFFFFFu;
@@ -2565,6 +2641,9 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       break;
     case R_WDOG_TRIP_CNT:
       if (event_in(CN_WDOG_TRIP, lo, hi)) care = 0;
+      break;
+    case R_TRAIN_DROP_CNT:
+      if (train_count_open(x)) care = 0;
       break;
     case R_WDOG_LAST:
       if (event_in(CN_WDOG_LAST, lo, hi)) care = 0;

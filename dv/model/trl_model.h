@@ -237,6 +237,16 @@ int trl_model_last_swap(int *module);
  * after a SWAP..RETURN trip (the table names WATCHDOG only for CHECKING and ARMED). */
 void trl_model_commit_force(int xing, int phase, int state);
 
+/* Test access: two copies of u_fc.u_train_left written to left during cycle (xing, phase), phase
+ * 2..9 (the training decision of crossing xing is taken by then): training goes on from aligned
+ * crossing xing + 1 with left crossings (0 ends it). The training watchdog (id 3) allows TRAIN_LEN
+ * + 1 crossings per window (TRAIN_LEN as at the window's start); at the trip, crossing j, training
+ * is off from frame j, ERR_CODE WATCHDOG at 0x02D4, ERR_STATUS.WDOG, WDOG_TRIP_CNT + 1, WDOG_LAST
+ * 3 (reads open two crossings either side). Frame j - 1 trains in the model; the spec leaves it
+ * open, and its TRAIN_DROP_CNT count with it (read_care) until a clear. Not predicted: the voter
+ * mismatch of the write (VOTER_MISMATCH_CNT, ERR_STATUS.VOTER). */
+void trl_model_train_force(int xing, int phase, int left);
+
 #ifdef __cplusplus
 }
 #endif

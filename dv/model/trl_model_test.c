@@ -1740,6 +1740,66 @@ static void test_ctx_force(void) {
         "ABORT leaves the forced state: ABORT_CMD, no watchdog");
 }
 
+/* Training counter forced by backdoor (Test access): the watchdog ends the window after
+ * TRAIN_LEN + 1 crossings (Watchdogs, id 3). TRAIN_LEN 4; LINK_RESET at 10 with the counter
+ * forced to 200 at (12, 3), at 40 unforced, at 50 forced to 0 at (51, 5). */
+static int tw_x;
+static void tw_to(int x) {
+  while (tw_x < x) {
+    tw_x++;
+    trl_model_fc(tw_x, (tw_x == 10 || tw_x == 40 || tw_x == 50) ? 0x55 : 0xA5);
+    drive_all(tw_x, 4, NULL);
+    if (tw_x == 12) trl_model_train_force(12, 3, 200);
+    if (tw_x == 51) trl_model_train_force(51, 5, 0);
+  }
+}
+
+static unsigned tw_rd(int x, int p, int addr) {
+  unsigned v = 0;
+  tw_to(x);
+  trl_model_reg_read(x, p, addr, &v);
+  return v;
+}
+
+static unsigned tw_care(int x, int p, int addr) {
+  tw_to(x + 2);
+  return trl_model_read_care(x, p, addr);
+}
+
+static int tw_trains(int from, int to) {  /* bit i: frame from + i is a training frame */
+  unsigned words[MAX_WORDS];
+  int bits = 0;
+  tw_to(to + 6);
+  for (int k = from; k <= to; k++) bits |= trl_model_frame(k, words) << (k - from);
+  return bits;
+}
+
+static void test_train_watchdog(void) {
+  trl_model_reset(4);
+  tw_x = -1;
+  trl_model_reg_write(-1, 0, 0x0014, 4);
+  check(tw_rd(13, 5, 0x02D0) == 0 && tw_rd(13, 6, 0x02D4) == 0, "forced training: no trip before the bound");
+  check(tw_trains(9, 16) == 0x3E, "forced training: frames 10..14 (TRAIN_LEN + 1), off from 15");
+  check(tw_care(16, 5, 0x02D0) == 0 && tw_care(16, 6, 0x02D4) == 0 && tw_care(16, 7, 0x001C) == 0 &&
+            !(tw_care(16, 8, 0x0018) & (1u << 6)),
+        "training watchdog: trip crossing open for the counts, ERR_CODE and ERR_STATUS.WDOG");
+  unsigned v = tw_rd(21, 4, 0x0018);
+  check(tw_rd(21, 0, 0x02D4) == 3 && tw_rd(21, 1, 0x02D0) == 1 &&
+            tw_rd(21, 2, 0x001C) == (0x20u | (0x02D4u << 16)) && v == (1u << 6) &&
+            trl_model_alarm(21) && tw_care(21, 0, 0x02D4) == 0xFFFFFFFFu &&
+            tw_care(21, 2, 0x001C) == 0xFFFFFFFFu,
+        "training watchdog: WDOG_LAST 3, WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4, ERR_STATUS.WDOG");
+  check(tw_rd(25, 0, 0x02C8) == 5 && tw_care(25, 0, 0x02C8) == 0,
+        "training watchdog: TRAIN_DROP_CNT open for the frame before the trip");
+  check(trl_model_reg_write(25, 3, 0x02C8, 0) == 0 && tw_rd(27, 0, 0x02C8) == 0 &&
+            tw_care(27, 0, 0x02C8) == 0xFFFFFFFFu,
+        "training watchdog: TRAIN_DROP_CNT exact after its clear");
+  check(tw_trains(39, 45) == 0x1E && tw_trains(49, 53) == 0x06,
+        "unforced window: TRAIN_LEN frames; counter forced to 0 ends the window");
+  check(tw_rd(60, 0, 0x02D0) == 1 && tw_rd(60, 1, 0x02C8) == 6 && tw_care(60, 1, 0x02C8) == 0xFFFFFFFFu,
+        "no trip without a force; TRAIN_DROP_CNT counts both later windows");
+}
+
 /* RETURN's staging zeroing held by a module clear: start and IDLE steps left open. */
 static void test_ctx_held(void) {
   cx_reset();
@@ -1783,6 +1843,7 @@ int main(void) {
   test_ctx_watchdog();
   test_ctx_force();
   test_ctx_held();
+  test_train_watchdog();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

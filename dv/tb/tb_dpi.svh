@@ -109,3 +109,8 @@ import "DPI-C" function void trl_model_commit_force(
   input int phase,
   input int state
 );
+import "DPI-C" function void trl_model_train_force(
+  input int xing,
+  input int phase,
+  input int left
+);

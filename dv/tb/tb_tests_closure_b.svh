@@ -1,5 +1,5 @@
 // Coverage-closure tests from the specification: the training watchdog (Watchdogs, id 3), reached
-// by forcing the training counter (Test access, watchdog forcing).
+// by forcing the training counter (Test access, watchdog forcing), against the model.
 
 // Register addresses (16 bits) and codes (8 bits) of the package are passed as int.
 /* verilator lint_off WIDTHEXPAND */
@@ -15,11 +15,12 @@ function automatic void train_force_left(input int left);
 endfunction
 
 // LINK_RESET with the reset TRAIN_LEN (16); in the middle of its window the counter is forced to
-// 255 crossings left. The watchdog allows TRAIN_LEN + 1 crossings of training, then training is
-// off: frames k .. k + 15 are training (model), frame k + 16 is open (the watchdog's extra
-// crossing), from k + 17 on every frame equals the model again. Registers the model does not know
-// (WDOG_LAST, WDOG_TRIP_CNT, ERR_CODE, ERR_STATUS.WDOG and VOTER, VOTER_MISMATCH_CNT, the open
-// frame's TRAIN_DROP_CNT) are checked against the specification, then cleared.
+// 255 crossings left, and the model told (trl_model_train_force). The watchdog allows TRAIN_LEN + 1
+// crossings of training, then training is off: frames k .. k + 15 are training, frame k + 16 is
+// open (the watchdog's extra crossing), from k + 17 on every frame equals the model. WDOG_LAST,
+// WDOG_TRIP_CNT, ERR_CODE and ERR_STATUS.WDOG against the model and the specification; the forced
+// copies' voter mismatch (ERR_STATUS.VOTER, VOTER_MISMATCH_CNT) and the open frame's
+// TRAIN_DROP_CNT count are checked here and cleared, so the end-of-test sweep compares the rest.
 task automatic test_train_wdog();
   /*verilator no_inline_task*/
   int train_len;
@@ -41,6 +42,7 @@ task automatic test_train_wdog();
   run_to(k + train_len / 2, 3);
   tick();
   train_force_left(TRAIN_FORCE_LEFT);
+  trl_model_train_force(k + train_len / 2, 3, TRAIN_FORCE_LEFT);
   $display("INFO train_wdog: LINK_RESET on %0d, TRAIN_LEN %0d, training counter forced to %0d on (%0d, 3)",
            k, train_len, TRAIN_FORCE_LEFT, k + train_len / 2);
   run_xings(train_len + int'(LATENCY_XINGS) + 8);
@@ -49,30 +51,28 @@ task automatic test_train_wdog();
   else open_kind = "not training";
   $display("FIGURE train_wdog: frame of aligned %0d (the watchdog's crossing) %s; frames of %0d..%0d training and from %0d on against the model",
            open_t, open_kind, k, open_t - 1, open_t + 1);
-  reg_read_unchecked(REG_WDOG_LAST, v, model_v);
+  reg_read(REG_WDOG_LAST, v, 0);
   if (v != SPEC_WDOG_TRAINING) fail($sformatf("train_wdog: WDOG_LAST %0d, the training watchdog is 3", v));
-  reg_read_unchecked(REG_WDOG_TRIP_CNT, v, model_v);
-  if (v != model_v + 1) fail($sformatf("train_wdog: WDOG_TRIP_CNT %0d, the model without the trip %0d", v, model_v));
-  reg_read_unchecked(REG_ERR_CODE, v, model_v);
-  if (model_v == 0 && v != {16'(SPEC_WDOG_LAST_ADDR), 8'h00, 8'(SPEC_ERR_WATCHDOG)})
+  reg_read(REG_WDOG_TRIP_CNT, v, 0);
+  if (v != 1) fail($sformatf("train_wdog: WDOG_TRIP_CNT %0d after one trip", v));
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {16'(SPEC_WDOG_LAST_ADDR), 8'h00, 8'(SPEC_ERR_WATCHDOG)})
     fail($sformatf("train_wdog: ERR_CODE %08h, expected WATCHDOG at 02D4", v));
   // two copies forced against the third: a voter mismatch as well (Registers, VOTER_MISMATCH_CNT)
   reg_read_unchecked(REG_ERR_STATUS, v, model_v);
-  if (!v[ERRS_WDOG] || !v[ERRS_VOTER] ||
-      (v & ~(32'h1 << ERRS_WDOG) & ~(32'h1 << ERRS_VOTER)) != (model_v & ~(32'h1 << ERRS_WDOG) & ~(32'h1 << ERRS_VOTER)))
-    fail($sformatf("train_wdog: ERR_STATUS %02h, the model without the trip and the forced copies %02h", v, model_v));
+  if (!v[ERRS_WDOG] || !v[ERRS_VOTER] || (v & ~(32'h1 << ERRS_VOTER)) != model_v)
+    fail($sformatf("train_wdog: ERR_STATUS %02h, the model without the forced copies %02h", v, model_v));
   reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
   if (v <= model_v)
     fail($sformatf("train_wdog: VOTER_MISMATCH_CNT %0d after two forced copies, the model %0d", v, model_v));
+  // the model trains the open frame; the count is open with it (read_care)
   reg_read_unchecked(REG_TRAIN_DROP_CNT, v, model_v);
-  if (v != model_v + (open_train ? 1 : 0))
+  if (v != model_v - (open_train ? 0 : 1))
     fail($sformatf("train_wdog: TRAIN_DROP_CNT %0d, the model %0d with the open frame %s", v,
                    model_v, open_kind));
-  reg_write(REG_WDOG_TRIP_CNT, 0, 0);  // RC: model and design agree again
-  reg_write(REG_ERR_CODE, 0, 0);
   reg_write(REG_TRAIN_DROP_CNT, 0, 0);
   reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
-  reg_write(REG_ERR_STATUS, 32'hFF, 0);
+  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
   run_xings(20);
 endtask
 
@@ -80,8 +80,7 @@ task automatic run_train_wdog();
   /*verilator no_inline_task*/
   start(CTX_POSITIVE, 2, FC_IDLE);
   test_train_wdog();
-  // No end-of-test register sweep: WDOG_LAST (read-only) holds 3, which the model does not know.
-  finish_test(0);
+  finish_test();
 endtask
 
 function automatic bit closure_b_test_known(input string name);
