@@ -7,6 +7,7 @@ list=$1
 build=$2
 known=$3
 jobs=${4:-$(nproc)}
+export cpu_limit=${TB_CPU_LIMIT:-1800}  # CPU seconds per run; the long list sets its own
 runs=$build/tb_runs
 mkdir -p "$runs"
 rm -f "$runs"/*.dat  # coverage of an earlier list is not merged with this one
@@ -16,8 +17,8 @@ run_one() {
   shift 5
   local log=$runs/${size}_${test}_${seed}.log
   local start=$SECONDS
-  # guard: 1,800 s of CPU (a shared machine stretches wall time), and three times that of wall
-  ( ulimit -t 1800; exec timeout 5400 "$build/tb_$size/Vtb_top" +TEST="$test" +SEED="$seed" \
+  # guard: cpu_limit of CPU (a shared machine stretches wall time), and three times that of wall
+  ( ulimit -t "$cpu_limit"; exec timeout $((3 * cpu_limit)) "$build/tb_$size/Vtb_top" +TEST="$test" +SEED="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+"${log%.log}.dat" \
     "$@" ) > "$log" 2>&1
   local rc=$?

@@ -47,7 +47,8 @@ $(TB_BUILD)/tb_%/Vtb_top: $(TB_SV) $(TB_INCS) $(TB_SVA) $(TB_MODEL_SRC) $(TB_RTL
 tb-test: tb-build
 	@bash $(TB_DIR)/run_tests.sh $(TB_DIR)/tests.txt $(TB_BUILD) dv/tests/known_fail.txt $(TB_JOBS)
 
-# Outside CI: the long runs of tests_long.txt on the same builds (no coverage report reads them).
+# Outside CI: the long runs of tests_long.txt (large build only) on the same bench (no coverage
+# report reads them); about an hour of CPU each, so a guard of 7,200 s of CPU per run.
 .PHONY: test-long
-test-long: tb-build
-	@bash $(TB_DIR)/run_tests.sh $(TB_DIR)/tests_long.txt $(TB_BUILD) dv/tests/known_fail.txt $(TB_JOBS)
+test-long: $(TB_BUILD)/tb_large/Vtb_top
+	@TB_CPU_LIMIT=7200 bash $(TB_DIR)/run_tests.sh $(TB_DIR)/tests_long.txt $(TB_BUILD) dv/tests/known_fail.txt $(TB_JOBS)
