@@ -194,6 +194,12 @@ fc             both   ORBIT_LEN 24: BCR on the last crossing of an orbit gives o
                       inside the window), 3, 0, 1; invalid codes, missing strobes, off-phase
                       strobes; FC_CODE_ERR_CNT, FC_PHASE_ERR_CNT, TRAIN_DROP_CNT against the
                       driven counts
+train_wdog     small  LINK_RESET with TRAIN_LEN 16, the training counter forced to 255 in the
+                      window (model told: ``trl_model_train_force``): TRAIN_LEN training
+                      frames, the next open (the watchdog's crossing), then none; WDOG_LAST 3,
+                      WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4, ERR_STATUS.WDOG against the
+                      model; the forced copies' voter mismatch and the open frame's
+                      TRAIN_DROP_CNT count checked and cleared before the end-of-test sweep
 missing        both   30 % and 50 % of arrivals with missing beats; FRAME_ERR_CNT against the
                       driven count, RC clear; beats stored as zero (frames)
 reset          both   four resets under traffic on random phases, one with a register request
@@ -530,7 +536,7 @@ Test list and CI time
 
 ``dv/tb/tests.txt`` runs in order on ``JOBS`` slots (``xargs -P`` takes the lines in order), so
 the longest runs come first. The runner gives each run's wall time and the simulator's CPU time
-and guards a run with 1,800 s of CPU (5,400 s of wall). Measured on the instrumented small build
+and guards a run with 1,800 s of CPU (5,400 s of wall; ``make test-long`` 7,200 s of CPU). Measured on the instrumented small build
 (commit 42d56e2, this machine at load 20 to 38): 54 of the small runs, all PASS, 746 s of CPU
 together; ``ctx_upset_single`` 1..3 95 to 105 s each (moved up to follow the I2C runs),
 ``fairness_share`` 1, 2 72 and 83 s, ``ctx_isolation``, ``random_wide`` and ``cover_ctx`` 13 to

@@ -381,8 +381,6 @@ Features not yet built or not yet run:
 - The large build's runs through the I2C pins (`make test-long`: i2c_ops, i2c_ops_clear, i2c_regs)
   are outside CI and have not been run to the end (about an hour of CPU each); the large build's
   other tests use the register-bus backdoor.
-- `train_wdog` skips the end-of-test register sweep: the model has no call for a forced
-  watchdog trip, so WDOG_LAST is not compared there.
 - Formal: the commit FSM with the real check in the loop (commit_check) does not close, so SWAP
   after a passing check stands on assume-guarantee (ctx_check with commit_free); the check's CRC
   update is proved on unit vectors and is linear by construction, not proved so by the tool;
@@ -396,9 +394,10 @@ Features not yet built or not yet run:
   context and register crosses and the checkers' cover properties are neither hit nor excluded
   (not yet sorted); both are listed misses in `dv/cov/waivers.txt`.
 
-Failing tests (in the suite, listed in `dv/tests/known_fail.txt`):
-- `large/ctx_read_refused` (new, seed 101): ERR_CODE read at crossing 23 holds {0x6C46, 0x0A}
-  where the model expects 0; the small build passes; cause not yet found.
+Failing tests (in the suite, listed in `dv/tests/known_fail.txt`): none. `large/ctx_read_refused`
+seed 101, listed before, was a model fault: the model applied an ERR_CODE clear at the end of its
+crossing, so the refused read after a clear on phase 9 was not captured; the model now clears at
+once (Registers, Register writes and state changes) and the run passes.
 
 Missed or unmeasured targets:
 - CI time: 54 minutes on 8 cores to the coverage report (aim: half an hour); on 2 cores about 90
