@@ -435,9 +435,10 @@ Not provoked: a refused context read in the same cycle as an I2C target report o
 code (the ERR_CODE tie order); the model leaves ERR_CODE open there.
 
 On the large build ``i2c_regs``, ``i2c_ops`` and ``i2c_ops_clear`` run through the pins as on the
-small one (test list, +MAX_CYCLES=6000000 each). Not yet run to the end on the large build: on
-this machine under load the large bench ran about 290 cycles a second (large ``smoke``), so a
-run of about 2.5 M cycles takes hours and exceeds the runner's 1,800 s guard.
+small one (``make test-long``, +MAX_CYCLES=6000000 each). Not yet run to the end on the large
+build: the instrumented large bench simulates about 640 cycles per CPU second, and at nice 19 on
+the loaded machine i2c_regs reached crossing 108,098 and i2c_ops_clear crossing 101,732 after
+28 min of CPU each, no error by then (the small runs end near crossings 150,000 and 209,000).
 
 Register path per test
 ----------------------

@@ -379,8 +379,12 @@ Features not yet built or not yet run:
   trl_pack, trl_ctx checkers) do not pause across one; the packer's stage properties assume the
   phase stays in 0..9.
 - The large build's runs through the I2C pins (`make test-long`: i2c_ops, i2c_ops_clear, i2c_regs)
-  are outside CI and have not been run to the end (about an hour of CPU each); the large build's
-  other tests use the register-bus backdoor.
+  are outside CI and have not been run to the end; the runner's 1,800 s CPU guard would have
+  stopped them (7,200 s for that list now). This landing's attempt (`make test-long`'s runner and
+  guard, `+TRACE_REG` for progress, nice 19 on the loaded machine, two at a time): after 28 min
+  of CPU each, i2c_regs had reached crossing 108,098 and i2c_ops_clear crossing 101,732 with no
+  error (about 640 cycles per CPU second), i2c_ops not started. The large build's other tests use
+  the register-bus backdoor.
 - Formal: the commit FSM with the real check in the loop (commit_check) does not close, so SWAP
   after a passing check stands on assume-guarantee (ctx_check with commit_free); the check's CRC
   update is proved on unit vectors and is linear by construction, not proved so by the tool;
@@ -397,7 +401,7 @@ Features not yet built or not yet run:
 Failing tests (in the suite, listed in `dv/tests/known_fail.txt`): none. `large/ctx_read_refused`
 seed 101, listed before, was a model fault: the model applied an ERR_CODE clear at the end of its
 crossing, so the refused read after a clear on phase 9 was not captured; the model now clears at
-once (Registers, Register writes and state changes) and the run passes.
+once (Timing, Register writes and state changes) and the run passes.
 
 Missed or unmeasured targets:
 - CI time: 54 minutes on 8 cores to the coverage report (aim: half an hour); on 2 cores about 90
