@@ -437,8 +437,8 @@ code (the ERR_CODE tie order); the model leaves ERR_CODE open there.
 On the large build ``i2c_regs``, ``i2c_ops`` and ``i2c_ops_clear`` run through the pins as on the
 small one (``make test-long``, +MAX_CYCLES=6000000 each). Not yet run to the end on the large
 build: the instrumented large bench simulates about 640 cycles per CPU second, and at nice 19 on
-the loaded machine i2c_regs reached crossing 108,098 and i2c_ops_clear crossing 101,732 after
-28 min of CPU each, no error by then (the small runs end near crossings 150,000 and 209,000).
+the loaded machine i2c_regs reached crossing 140,484 and i2c_ops_clear crossing 133,573 after
+35 min of CPU each, no error by then (the small runs end near crossings 150,000 and 209,000).
 
 Register path per test
 ----------------------

@@ -381,8 +381,8 @@ Features not yet built or not yet run:
 - The large build's runs through the I2C pins (`make test-long`: i2c_ops, i2c_ops_clear, i2c_regs)
   are outside CI and have not been run to the end; the runner's 1,800 s CPU guard would have
   stopped them (7,200 s for that list now). This landing's attempt (`make test-long`'s runner and
-  guard, `+TRACE_REG` for progress, nice 19 on the loaded machine, two at a time): after 28 min
-  of CPU each, i2c_regs had reached crossing 108,098 and i2c_ops_clear crossing 101,732 with no
+  guard, `+TRACE_REG` for progress, nice 19 on the loaded machine, two at a time): after 35 min
+  of CPU each, i2c_regs had reached crossing 140,484 and i2c_ops_clear crossing 133,573 with no
   error (about 640 cycles per CPU second), i2c_ops not started. The large build's other tests use
   the register-bus backdoor.
 - Formal: the commit FSM with the real check in the loop (commit_check) does not close, so SWAP
