@@ -20,7 +20,8 @@
  *   of an accepted one (a refused write does not count; a phase-9 write and one of the next
  *   crossing are both accepted, both in force from the next crossing, applied in request
  *   order). Writes before the lock commit at once, are in force from crossing 0, never busy. A refusal sets ERR_STATUS.REG and
- *   ERR_CODE at once.
+ *   ERR_CODE at once, and their clears (ERR_CODE, ERR_STATUS.REG) act at once: a refusal
+ *   requested after a clear is captured, in the same crossing too.
  * - module state given for aligned crossing t counts as set at phase 2 of crossing t: MOD_STATE
  *   reads and the ALIGN_DELAY check on (j, p) use the state of aligned crossing j for p >= 2,
  *   j-1 for p < 2, and before the lock that of aligned crossing 0.
@@ -251,6 +252,15 @@ void trl_model_commit_force(int xing, int phase, int state);
  * until its next clear when a training frame was allocated in the forced crossing or the one
  * before (counted here; status is read at crossing resolution). */
 void trl_model_phase_restart(int xing, int phase);
+/* Test access: two copies of u_fc.u_train_left written to left during cycle (xing, phase), phase
+ * 2..9 (the training decision of crossing xing is taken by then): training goes on from aligned
+ * crossing xing + 1 with left crossings (0 ends it). The training watchdog (id 3) allows TRAIN_LEN
+ * + 1 crossings per window (TRAIN_LEN as at the window's start); at the trip, crossing j, training
+ * is off from frame j, ERR_CODE WATCHDOG at 0x02D4, ERR_STATUS.WDOG, WDOG_TRIP_CNT + 1, WDOG_LAST
+ * 3 (reads open two crossings either side). Frame j - 1 trains in the model; the spec leaves it
+ * open, and its TRAIN_DROP_CNT count with it (read_care) until a clear. Not predicted: the voter
+ * mismatch of the write (VOTER_MISMATCH_CNT, ERR_STATUS.VOTER). */
+void trl_model_train_force(int xing, int phase, int left);
 
 #ifdef __cplusplus
 }

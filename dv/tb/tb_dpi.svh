@@ -113,3 +113,8 @@ import "DPI-C" function void trl_model_phase_restart(
   input int xing,
   input int phase
 );
+import "DPI-C" function void trl_model_train_force(
+  input int xing,
+  input int phase,
+  input int left
+);
