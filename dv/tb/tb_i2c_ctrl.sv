@@ -117,6 +117,7 @@ module tb_i2c_ctrl (
 
   // ---------------------------------------------------------------- line primitives
   task automatic spike(input bit on_sda);
+    /*verilator no_inline_task*/
     realtime phase_ofs;
     phase_ofs = real'(rnd(2500)) / 1000.0;  // start phase against the core clock
     #(phase_ofs);
@@ -141,6 +142,7 @@ module tb_i2c_ctrl (
   // Stretch of the controller's own low time: SCL rises T_EDGE_OFS after the first core clock
   // edge with hold_i low (the bench decides on its negedge, from at_hold_o).
   task automatic hold_point();
+    /*verilator no_inline_task*/
     at_hold_o = 1'b1;
     @(posedge clk_i);
     @(posedge clk_i);
@@ -157,6 +159,7 @@ module tb_i2c_ctrl (
   // hold_low: return with SCL low (watchdog); at_hold: the hold point before the rise.
   task automatic bit_slot(input bit value, input bit ctl_drives, input int cat, output bit seen,
                           input bit hold_low = 0, input bit at_hold = 0);
+    /*verilator no_inline_task*/
     realtime t_fall;
     bit oe_at_fall;
     oe_at_fall = sda_oe_i;
@@ -195,6 +198,7 @@ module tb_i2c_ctrl (
   endtask
 
   task automatic start_cond();
+    /*verilator no_inline_task*/
     busy = 1;
     sda_ctl = 1'b0;
     #(T_HD_STA + jitter());
@@ -202,6 +206,7 @@ module tb_i2c_ctrl (
 
   // From SCL high after an ACK slot.
   task automatic rstart_cond();
+    /*verilator no_inline_task*/
     scl_ctl = 1'b0;
     drive_allowed = 0;
     sda_ctl = 1'b1;
@@ -215,6 +220,7 @@ module tb_i2c_ctrl (
 
   // STOP, then the bus-free time, with a spike on each line while idle.
   task automatic stop_cond();
+    /*verilator no_inline_task*/
     scl_ctl = 1'b0;
     drive_allowed = 0;
     sda_ctl = 1'b0;
@@ -235,6 +241,7 @@ module tb_i2c_ctrl (
   // Byte to the target; ack: the target pulled SDA in the ACK slot. word_end: byte 3 of a
   // written word (its ACK follows the register-bus write; hold point before its last bit).
   task automatic send_byte(input logic [7:0] b, output bit ack, input bit word_end = 0);
+    /*verilator no_inline_task*/
     bit seen;
     for (int i = 7; i >= 0; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen, 0, word_end && i == 0);
     bit_slot(1'b1, 1'b0, word_end ? CAT_ACK_WORD : CAT_ACK, seen);
@@ -244,12 +251,14 @@ module tb_i2c_ctrl (
 
   // The n most significant bits of a byte, no ACK slot.
   task automatic send_bits(input logic [7:0] b, input int n);
+    /*verilator no_inline_task*/
     bit seen;
     for (int i = 7; i > 7 - n; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
   endtask
 
   // Byte from the target, then the controller's ACK (1) or NACK (0).
   task automatic recv_byte(output logic [7:0] b, input bit ack, input bit first_of_word);
+    /*verilator no_inline_task*/
     bit seen;
     for (int i = 7; i >= 0; i--) begin
       bit_slot(1'b1, 1'b0, (i == 7 && first_of_word) ? CAT_RD_FIRST : CAT_RD, seen);
@@ -261,12 +270,14 @@ module tb_i2c_ctrl (
 
   // SCL falls into the next slot and stays low (watchdog); target_slot: the target's slot.
   task automatic hold_low_in_slot(input bit target_slot);
+    /*verilator no_inline_task*/
     bit seen;
     bit_slot(1'b1, !target_slot, CAT_ACK, seen, 1);
   endtask
 
   // Back from hold_low_in_slot: SCL high again for tHIGH.
   task automatic scl_release();
+    /*verilator no_inline_task*/
     scl_ctl = 1'b1;
     #(T_HIGH);
   endtask
@@ -274,6 +285,7 @@ module tb_i2c_ctrl (
   // ---------------------------------------------------------------- transfers
   // [addr W][ptr hi][ptr lo]; every byte must be ACKed.
   task automatic address_ptr(input int ptr);
+    /*verilator no_inline_task*/
     bit ack;
     start_cond();
     send_byte({addr, 1'b0}, ack);
@@ -288,6 +300,7 @@ module tb_i2c_ctrl (
   // continues with read_txn(n, 1)). acks: ACK of each data byte.
   task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart,
                            output bit acks[$]);
+    /*verilator no_inline_task*/
     bit ack;
     acks = {};
     address_ptr(ptr);
@@ -303,6 +316,7 @@ module tb_i2c_ctrl (
   // [addr R] and n bytes, the last one NACKed, then STOP. after_rstart: the START was the
   // caller's repeated START.
   task automatic read_txn(input int n, input bit after_rstart, output logic [7:0] data[$]);
+    /*verilator no_inline_task*/
     bit ack;
     logic [7:0] b;
     data = {};
@@ -318,12 +332,14 @@ module tb_i2c_ctrl (
 
   // [addr W][ptr hi][ptr lo] and a repeated START: the caller reads next.
   task automatic point_rstart(input int ptr);
+    /*verilator no_inline_task*/
     address_ptr(ptr);
     rstart_cond();
   endtask
 
   // [addr W][ptr hi] STOP: the pointer is loaded only with its low byte, so it stays.
   task automatic ptr_hi_only_txn();
+    /*verilator no_inline_task*/
     bit ack;
     start_cond();
     send_byte({addr, 1'b0}, ack);
@@ -335,6 +351,7 @@ module tb_i2c_ctrl (
 
   // A transfer to another address: no ACK expected; n random bytes follow.
   task automatic other_txn(input logic [6:0] other, input bit rd, input int n);
+    /*verilator no_inline_task*/
     bit ack;
     bit seen;
     start_cond();
