@@ -8,8 +8,11 @@ I2C_RTL      = rtl/trl_pkg.sv rtl/trl_reg_if.sv rtl/trl_tmr_reg.sv rtl/trl_sync2
                rtl/trl_i2c_filter.sv rtl/trl_i2c_target.sv
 I2C_DV       = dv/tb/tb_i2c_ctrl.sv dv/unit/tb_i2c.sv dv/sva/trl_i2c_checker.sv \
                dv/sva/trl_i2c_target_sva.sv dv/sva/trl_i2c_filter_sva.sv dv/sva/trl_i2c_bind.sv
-# MULTIDRIVEN: the upset tests write the target's flops from the bench.
-I2C_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -O2 \
+# MULTIDRIVEN: the upset tests write the target's flops from the bench. IMPURE: the bench's and
+# the controller's tasks are not inlined (no_inline_task) and use the bench's variables; inlined,
+# the whole run is one coroutine of about 29 MB of C++, compiled by one job.
+I2C_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+               -Wno-IMPURE -O2 \
                --build-jobs 4 --timescale 1ns/1ps --top-module tb_i2c -Irtl
 
 .PHONY: unit_i2c unit_i2c_build

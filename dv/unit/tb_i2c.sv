@@ -244,6 +244,44 @@ module tb_i2c;
     end
   end
 
+  // ---------------------------------------------------------------- upset backdoor
+  // The tests' flips of DUT flops are applied here, not in the (non-inlined) tasks: a task
+  // writing a flop the RTL assigns non-blocking is BLKANDNBLK.
+  typedef enum int {
+    FLIP_HELD,  // flip_idx: the held byte
+    FLIP_CTL,  // flip_idx: the TMR copy, here and below
+    FLIP_WDOG,
+    FLIP_ERR,
+    FLIP_SCL_FILT,
+    FLIP_SDA_FILT
+  } flip_e;
+
+  flip_e flip_kind;
+  int unsigned flip_idx;
+  int unsigned flip_bit;
+  int flip_id = 0;
+
+  function automatic void flip_req(input flip_e kind, input int unsigned idx,
+                                   input int unsigned bit_idx);
+    flip_kind = kind;
+    flip_idx  = idx;
+    flip_bit  = bit_idx;
+    flip_id++;
+  endfunction
+
+  always @(flip_id) begin
+    case (flip_kind)
+      FLIP_HELD: dut.held_q[flip_idx][flip_bit] = ~dut.held_q[flip_idx][flip_bit];
+      FLIP_CTL: dut.u_ctl.copy_q[flip_idx][flip_bit] = ~dut.u_ctl.copy_q[flip_idx][flip_bit];
+      FLIP_WDOG: dut.u_wdog.copy_q[flip_idx][flip_bit] = ~dut.u_wdog.copy_q[flip_idx][flip_bit];
+      FLIP_ERR: dut.u_err.copy_q[flip_idx][flip_bit] = ~dut.u_err.copy_q[flip_idx][flip_bit];
+      FLIP_SCL_FILT:
+      dut.u_scl.u_filt.copy_q[flip_idx][flip_bit] = ~dut.u_scl.u_filt.copy_q[flip_idx][flip_bit];
+      default:
+      dut.u_sda.u_filt.copy_q[flip_idx][flip_bit] = ~dut.u_sda.u_filt.copy_q[flip_idx][flip_bit];
+    endcase
+  end
+
   // ---------------------------------------------------------------- transactions
   int bfm_ptr = 0;  // the BFM's model of the pointer: address of the word in progress
 
@@ -251,6 +289,7 @@ module tb_i2c;
   // (the caller continues with the address byte). upset_word: flip a held byte of that word.
   task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart = 0,
                            input int upset_word = -1);
+    /*verilator no_inline_task*/
     bit ack;
     logic [31:0] word;
     int code;
@@ -267,7 +306,7 @@ module tb_i2c;
           int bit_idx;
           lane = rnd(2);
           bit_idx = rnd(8);
-          dut.held_q[lane][bit_idx] = ~dut.held_q[lane][bit_idx];
+          flip_req(FLIP_HELD, lane, bit_idx);
           n_upsets++;
         end
       end else begin
@@ -301,6 +340,7 @@ module tb_i2c;
   // [addr R] and n bytes from the pointer, the last one NACKed, then STOP. after_rstart: the
   // START was the caller's repeated START.
   task automatic read_txn(input int n, input bit after_rstart = 0);
+    /*verilator no_inline_task*/
     bit ack;
     logic [7:0] b;
     int unsigned word;
@@ -332,16 +372,19 @@ module tb_i2c;
 
   // [addr W][ptr hi][ptr lo] and a repeated START: the caller reads next.
   task automatic point_rstart(input int ptr);
+    /*verilator no_inline_task*/
     logic [7:0] none[$];
     write_txn(ptr, none, 1);
   endtask
 
   task automatic ptr_hi_only_txn();
+    /*verilator no_inline_task*/
     u_ctrl.ptr_hi_only_txn();
   endtask
 
   // A transfer to another address: the target stays silent (no ACK, no request).
   task automatic other_txn(input logic [6:0] addr, input bit rd, input int n);
+    /*verilator no_inline_task*/
     u_ctrl.other_txn(addr, rd, n);
     n_ignored++;
   endtask
@@ -353,6 +396,7 @@ module tb_i2c;
   endfunction
 
   task automatic random_data(output logic [7:0] data[$], input int n);
+    /*verilator no_inline_task*/
     data = {};
     for (int i = 0; i < n; i++) data.push_back(8'(rnd(256)));
   endtask
@@ -369,6 +413,7 @@ module tb_i2c;
 
   // Every expected request and error report happened.
   task automatic settle(input string what);
+    /*verilator no_inline_task*/
     #(100 * T_CLK);
     if (exp_req_q.size() != 0) begin
       fail($sformatf(
@@ -394,6 +439,7 @@ module tb_i2c;
 
   // ---------------------------------------------------------------- tests
   task automatic test_basic();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     int p;
     // one word, read back through a repeated START
@@ -429,6 +475,7 @@ module tb_i2c;
   endtask
 
   task automatic test_refuse();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     random_data(data, 8);
     write_txn(RO_BASE + 4 * rnd(16), data);  // both words NACKed on byte 3
@@ -445,6 +492,7 @@ module tb_i2c;
   endtask
 
   task automatic test_address();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     random_data(data, 4);
     other_txn(other_addr(), 0, 4);
@@ -471,6 +519,7 @@ module tb_i2c;
   endtask
 
   task automatic test_partial();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     int p;
     for (int n = 1; n <= 3; n++) begin
@@ -486,6 +535,7 @@ module tb_i2c;
   endtask
 
   task automatic test_upset();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     int p;
     int flips;
@@ -511,33 +561,17 @@ module tb_i2c;
       begin
         repeat (60) begin
           int unsigned c;
-          int unsigned b;
           #(1000.0 + real'(rnd(4000)));
           @(negedge clk);
           c = rnd(TMR_COPIES);
           case (rnd(
               5
           ))
-            0: begin
-              b = rnd($bits(dut.u_ctl.copy_q[0]));
-              dut.u_ctl.copy_q[c][b] = ~dut.u_ctl.copy_q[c][b];
-            end
-            1: begin
-              b = rnd($bits(dut.u_wdog.copy_q[0]));
-              dut.u_wdog.copy_q[c][b] = ~dut.u_wdog.copy_q[c][b];
-            end
-            2: begin
-              b = rnd($bits(dut.u_err.copy_q[0]));
-              dut.u_err.copy_q[c][b] = ~dut.u_err.copy_q[c][b];
-            end
-            3: begin
-              b = rnd($bits(dut.u_scl.u_filt.copy_q[0]));
-              dut.u_scl.u_filt.copy_q[c][b] = ~dut.u_scl.u_filt.copy_q[c][b];
-            end
-            default: begin
-              b = rnd($bits(dut.u_sda.u_filt.copy_q[0]));
-              dut.u_sda.u_filt.copy_q[c][b] = ~dut.u_sda.u_filt.copy_q[c][b];
-            end
+            0: flip_req(FLIP_CTL, c, rnd($bits(dut.u_ctl.copy_q[0])));
+            1: flip_req(FLIP_WDOG, c, rnd($bits(dut.u_wdog.copy_q[0])));
+            2: flip_req(FLIP_ERR, c, rnd($bits(dut.u_err.copy_q[0])));
+            3: flip_req(FLIP_SCL_FILT, c, rnd($bits(dut.u_scl.u_filt.copy_q[0])));
+            default: flip_req(FLIP_SDA_FILT, c, rnd($bits(dut.u_sda.u_filt.copy_q[0])));
           endcase
           flips++;
         end
@@ -548,6 +582,7 @@ module tb_i2c;
   endtask
 
   task automatic test_watchdog();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     bit ack;
     int p;
@@ -599,6 +634,7 @@ module tb_i2c;
   endtask
 
   task automatic test_random();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     int kind;
     bit rstart;
