@@ -220,10 +220,12 @@ Against the earlier 2,130 s: the trl_pack and trl_i2c unit-bench copies are gone
 M23 and M25 moved to tests of the small top bench that kill them (random_wide, smoke,
 i2c_config with one access), and M22 from secded (72 s unmutated) to ctx_upset_staging (8 s); M19's
 proof joins the bits of each net into one partition (62 partitions, 43 s CPU, from 1,531 and
-235 s). The trl_i2c unit bench costs 1,090 s to build because every task of the bench and of the
-shared I2C controller is inlined into one process: 29 MB of C++ from 0.7 MB of source, 226 s of it
-in Verilator's optimizer (7 s at Verilator -O0, but its C++ then takes 270 s at -O0 and one run
-of seed 1 takes 298 s).
+235 s). The trl_i2c unit bench then cost 1,090 s to build because every task of the bench and of
+the shared I2C controller was inlined into one process (29 MB of C++ from 0.7 MB of source). Its
+tasks and the controller's are no longer inlined: the instrumented build
+(`build/cov/unit_i2c/Vtb_i2c` of `make cov-unit-build`, TB_JOBS=2, load 21) takes 67 s of CPU
+against 1,488 s for commit 95236bf on the same machine, largest C++ file 0.65 MB against 9.9 MB;
+the three seeds print the same lines.
 
 ## CI time
 
