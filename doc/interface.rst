@@ -743,7 +743,7 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   clear FSM: ``trl_top.u_ctx.u_clear.u_state.copy_q[i]``; writing two copies forces a state
   (watchdog tests);
 * triplicated registers (three copies ``copy_q[0..2]`` each), for upset tests:
-  ``u_fc.u_fc_in`` ({strobe, code[7:0]} of the previous cycle), ``u_fc.u_phase``, ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
+  ``u_fc.u_fc_in`` ({strobe, code[7:0], phase 0} of the previous cycle), ``u_fc.u_phase``, ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
   ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
   ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_deficit`` (the deficits D_m, w bits each at
   [w m + w - 1 : w m]), ``u_i2c.u_regfile.u_ctrl.u_reg``,

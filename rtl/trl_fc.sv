@@ -31,11 +31,12 @@ module trl_fc
   typedef struct packed {
     logic       strobe;
     logic [7:0] code;
+    logic       phase0;  // port cycle was phase 0 (or unlocked): kept past a forced phase
   } fc_in_t;
 
   fc_in_t fc_in_d;
   fc_in_t fc_in_q;  // port values of the previous cycle
-  logic   mm_in;
+  logic mm_in;
 
   logic locked_q;
   logic [PHASE_BITS-1:0] phase_q;
@@ -74,7 +75,7 @@ module trl_fc
   // ---------------------------------------------------------------- input register
   // The ports drive only this register and the lock and phase flops below; every other load,
   // and every unit, sees registered timing.
-  assign fc_in_d = '{strobe: fc_strobe_i, code: fc_code_i};
+  assign fc_in_d = '{strobe: fc_strobe_i, code: fc_code_i, phase0: phase_q == '0};
 
   trl_tmr_reg #(
       .WIDTH($bits(fc_in_t))
@@ -143,8 +144,9 @@ module trl_fc
   );
 
   // ---------------------------------------------------------------- command decode
-  // Phase is 1 on the cycle after the locking strobe, so it is decoded like any phase-0 strobe.
-  assign decode_now = fc_in_q.strobe && locked_q && (phase_q == DECODE_PHASE);
+  // The strobe's own phase travels with it, so one shown on a forced phase (a restart on phase 1)
+  // is still a phase-0 strobe. The locking strobe (phase 0 while unlocked) is decoded the same way.
+  assign decode_now = fc_in_q.strobe && fc_in_q.phase0 && locked_q;
   assign code_known = (fc_in_q.code == FC_IDLE) || (fc_in_q.code == FC_BCR)
       || (fc_in_q.code == FC_RESYNC) || (fc_in_q.code == FC_TEST)
       || (fc_in_q.code == FC_LINK_RESET);
@@ -306,9 +308,9 @@ module trl_fc
       health.fc_phase_err <= 1'b0;
       health.mismatch_fc  <= 1'b0;
     end else begin
-      health.fc_code_err  <= decode_now && !code_known;
-      // A strobe of port phase p shows on phase p + 1; the locking one on phase 1.
-      health.fc_phase_err <= fc_in_q.strobe && locked_q && (phase_q != DECODE_PHASE);
+      health.fc_code_err <= decode_now && !code_known;
+      // Off-phase by the port cycle's phase, not the phase shown now (which may be forced).
+      health.fc_phase_err <= fc_in_q.strobe && locked_q && !fc_in_q.phase0;
       health.mismatch_fc  <= mm_in || mm_locked || mm_phase || mm_slot || mm_cmd || mm_evt
           || mm_train || mm_train_wdog || mm_trip;
     end
