@@ -44,8 +44,11 @@ module trl_pack
   logic                           alloc_mismatch;
   logic       [BC_FIELD_BITS-1:0] cap_bc_q;
 
-  // Cleared while unlocked: a frame cut by a phase restart is not sent after the new lock.
-  assign cap_flags_d.valid  = timing.locked && desc.valid && desc.xmeta.valid;
+  // Cleared while unlocked: a frame cut by a phase restart is not sent after the new lock. No
+  // frame is taken in the locking crossing (its event, of crossing -1, is not valid): aligned
+  // crossing 0 comes at (5, 1), so a descriptor there is the one trl_mac handed over on a phase
+  // forced on phase 9, and it must neither be sent nor move D and s.
+  assign cap_flags_d.valid  = timing.locked && timing.evt.valid && desc.valid && desc.xmeta.valid;
   assign cap_flags_d.resync = timing.locked && desc.valid && desc.xmeta.resync;
   assign cap_flags_d.train  = timing.locked && desc.valid && desc.xmeta.train;
 

@@ -278,6 +278,10 @@ module trl_formal_pack
       assert (phase_q < PHASE_BITS'(CYCLES_PER_XING));
       assert (locked_q || phase_q == '0);
       assert (locked_q || (!running_q && !frames_q && xing_cnt_q == '0));
+      // the event is valid from crossing 1 of the lock; the packer takes no frame before it
+      assert (evt_q.valid == (locked_q && (phase_q == '0 ? xing_cnt_q > XING_CNT_BITS'(1) :
+          xing_cnt_q != '0)));
+      assert (!frames_q || xing_cnt_q != '0);
       assert (!u_props.frame_on_q || u_props.beat_q < 4'(CYCLES_PER_XING));
 `ifndef STAGE_TASK  // the stage tasks check lane_sof in lane_ok, with their own lemmas
       assert (sof_ok);  // ties the packer's frame state to the schedule
