@@ -11,6 +11,7 @@ localparam int RESTART_IN_COMMIT = 2;  // restart number forced while a commit i
 localparam int RESTART_IN_CLEAR = 4;  // restart number forced in a staging clear's row crossing
 
 int phase_restarts = PHASE_RESTARTS;  // +RESTARTS=n
+int phase_forced_on = -1;  // +RESTART_PHASE=p: every restart forced on phase p, else drawn
 
 // Forced value on the cycle just driven: two copies written between the edges, so the voted
 // phase shows it until the next edge (Test access, phase restart).
@@ -77,6 +78,7 @@ task automatic test_phase_restart();
   reg_op r;
   for (int w = 0; w < CTX_IMAGE_WORDS; w++) zero[w] = 0;
   void'($value$plusargs("RESTARTS=%d", phase_restarts));
+  void'($value$plusargs("RESTART_PHASE=%d", phase_forced_on));
   set_traffic(TR_MIX, 0.4, 0.0);
   tr_mode[0] = TR_SAT;  // overloaded modules keep the packer's deficits moving
   tr_mode[NUM_MODULES-1] = TR_SAT;
@@ -89,6 +91,7 @@ task automatic test_phase_restart();
   for (int n = 0; n < phase_restarts; n++) begin
     // every phase 0..9 in turn, values 10..15, gaps from 0 cycles to a few crossings
     p = (n + lcg_range(rng, 0, 1) * 5) % int'(CYCLES_PER_XING);
+    if (phase_forced_on >= 0) p = phase_forced_on;  // the draws stay, so the seed's other choices hold
     v = 10 + lcg_range(rng, 0, 5);
     gap = (n == 0) ? 0 : lcg_range(rng, 0, 35);
     code = codes[lcg_range(rng, 0, 3)];
