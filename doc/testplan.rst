@@ -241,11 +241,10 @@ phase_restart  both   six restarts under mixed traffic, modules 0 and N-1 satura
                       FC_STATUS 1, ERR_STATUS.WDOG against the specification, those and
                       VOTER_MISMATCH_CNT, ERR_CODE against the model; end-of-test sweep. Figure:
                       forced cycle to the end of the first frame compared. In the list: small
-                      seed 1, large seed 101, both known failures (a force on phase 1 counts an
-                      off-phase strobe; one on phase 9 sends a frame in crossing 1 and leaves
-                      the packer's grants off the model's). Not run: a restart in CHECKING or
-                      SWAP..RETURN, in a module clear's wait, with missing beats in the cut
-                      crossing
+                      seed 1, large seed 101. ``+RESTART_PHASE=p`` forces every restart on
+                      phase p (run outside the list on phases 1 and 9). Not run: a restart in
+                      CHECKING or SWAP..RETURN, in a module clear's wait, with missing beats in
+                      the cut crossing
 random_wide    both   random with the WIDE context in every bank; figure: share of latents >= 32
                       and the histogram in quarters of 0..63 (every latent of the packets sent,
                       from the model); fails if none reaches 48..63
