@@ -126,7 +126,8 @@ Phase restart
 The phase counter is triplicated, so a value outside 0..9 needs two copies upset (or forced,
 Test access). The cycle it shows, the phase watchdog trips (Watchdogs, id 4) and the lock drops:
 from the next cycle the block is unlocked as after reset, and the next strobe locks it again as
-crossing 0 of a new count (a strobe on the cycle of the forced value is ignored).
+crossing 0 of a new count (a strobe on the cycle of the forced value is ignored and not
+counted).
 
 ======================  ========================================================================
 at the new lock         state
@@ -348,8 +349,10 @@ COMMIT m applied at step k:
   below). STATE is IDLE within 16 crossings of the SWAP. The copy is equal to staging, so output
   does not change at COPY or RETURN.
 * An uncorrectable staging word seen at any time from CHECKING to RETURN: in CHECKING it fails
-  the check; in ARMED it aborts at the next step (ABORT_UNCORR, STATE = LOADING); from SWAP on it
-  records POISON_SWAPPED and, as staging is the bank m's newest frames select, quarantines m
+  the check if the pass reads it, and seen after the pass (from (k+2, 2)) it aborts at step k + 3
+  (ABORT_UNCORR); in ARMED it aborts at the next step (ABORT_UNCORR, STATE = LOADING); from SWAP
+  on it records POISON_SWAPPED when seen (RESULT, ERR_CODE) and, as staging is the bank m's newest
+  frames select, quarantines m
   (below); the commit runs to IDLE.
 * The commit target (the triplicated state that lets m's frames read staging) names m from SWAP
   until RETURN ends. A frame reads staging only when its select is set and the target names its

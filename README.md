@@ -81,9 +81,9 @@ C 640) and 0x01400204 in the small one (N 4, L 2, C 320).
   latents, header-only packets for quarantined or poisoned frames, frame assembly, striping, training word.
 - trl_fc: triplicated input register on the fast-command ports, phase lock, five codes at
   Hamming distance 4, invalid and off-phase strobes counted, BC with ORBIT_LEN and BCR_VALUE,
-  RESYNC, TEST, LINK_RESET with TRAIN_LEN; training and phase watchdogs. The phase restart
-  (a phase forced outside 0..9 drops the lock, the next strobe relocks every unit; Timing, Phase
-  restart) is built but not yet simulated (Known issues).
+  RESYNC, TEST, LINK_RESET with TRAIN_LEN; training and phase watchdogs. Phase restart (a
+  phase forced outside 0..9 drops the lock, the next strobe relocks every unit, every frame from
+  crossing 6 of the new lock follows the kept state; Timing, Phase restart), no reset needed.
 - trl_ctx: 13 (5) SECDED banks as register arrays, every bank decoded every cycle (the scrub
   read), corrected words written back, two views per module with the staging select gated by
   the triplicated commit target; triplicated commit FSM (STAGE, COMMIT, CHECKING with CRC-32 and
@@ -252,20 +252,44 @@ issues).
 ## Synthesis
 
 `make synth` (outside CI) runs the stock OpenROAD flow's synthesis on ASAP7 from `syn/config.mk` and
-`syn/constraints.sdc`: hierarchical Yosys synthesis (slang front end), ring RAMs on the platform's
-1R1W `fakeregfile_128x64`. `syn/check_tmr.py` fails unless every triplicated bit keeps three flops
+`syn/constraints.sdc`, then the flow's post-synthesis timing report (`synth-report`):
+hierarchical Yosys synthesis (slang front end), ring RAMs on the platform's 1R1W
+`fakeregfile_128x64`. `syn/check_tmr.py` fails unless every triplicated bit keeps three flops
 (and the whole top three reset synchronizers and four voters); `syn/pnr_report.py --synth` prints
-cells and area per run and fails on a missing report section. Timing is `make pnr`'s (below): the
-post-synthesis timing script and its one exception (the reset tree, unbuffered before placement)
-are gone, and the WNS figures below are that script's, from the runs named.
+cells and area per run and fails on a missing report section. No timing exception: before
+placement the reset nets are unbuffered, so the post-synthesis worst paths are the reset tree's;
+`make pnr` buffers them (Place and route).
+
+**Whole large top, full size** (`make synth SYN_UNITS=trl_top ABC_AREA=1`, RTL of commit 80a0b72,
+run alone in the background from the session's start; ABC_AREA selects the flow's own area
+mapping script, as its speed script had not finished the twelve trl_mac_l2 after 2 h 41 min in
+the earlier attempt): **2,839,589 cells, 357,252.6 um2, 27.6 % sequential**; Yosys 2 h 25 min
+wall, 6.1 GB peak. `syn/check_tmr.py` on that netlist: **PASS, 796 triplicated registers, 15,096
+bits, 45,288 copy flops, 3 reset synchronizers, 4 reset voters** (2 min).
+
+| unit (large) | area um2, with submodules |
+|---|---|
+| trl_mac: 12 x (trl_mac_l1 6,040 + trl_mac_l2 8,650) | about 176,300 |
+| trl_ctx (13 banks, scrubbers, commit FSM, check) | about 101,000 |
+| trl_in: 12 x trl_in_module 2,820 | about 33,800 |
+| register file (trl_regfile) | about 30,100 |
+| trl_pack | about 6,620 |
+| trl_fmt | about 5,260 |
+| trl_health | about 2,310 |
+| trl_i2c_target | 353 |
+| **trl_top** | **357,252.6** |
+
+(Areas as Yosys's hierarchy report rounds them, three significant figures.) Post-synthesis timing
+of that netlist (the flow's `synth-report`, ideal clocks, WC): WNS -2,702.6 ps, TNS
+-112,238,456 ps, all of it on the unbuffered reset tree: the worst path runs from
+`g_rst[0].u_sync` through its voter's output NAND2 (fan-out 1,760, 6.5 ns slew) to the scrubber
+flags of bank 0. The flow's report does not separate the data paths, and the run's OpenROAD step
+was stopped after 31 minutes and 13 GB (its report sections after `report_checks` not written),
+so no data-path WNS of the full-size top exists; the unit and small-top figures below are the
+data-path figures.
 
 - `make synth` (SYN_BUILD=large, the default) runs **unit by unit**: each unit of `trl_top` as its
-  own top from the same config and SDC (read_slang flattens the interface ports). Paths between
-  units are timed only against the 500 ps port budgets.
-- `make synth SYN_UNITS=trl_top` synthesizes the whole large top. One attempt this landing (RTL
-  of 7c80310, started alone at the session's start): stopped after 2 h 41 min in ABC technology
-  mapping, 44 module instances mapped and the twelve trl_mac_l2 (the largest) not done; 5.6 GB
-  resident. No full-size figure exists (Known issues).
+  own top from the same config and SDC (read_slang flattens the interface ports).
 - `make synth SYN_BUILD=small` runs the whole small top (4 modules), every path between units
   included.
 
@@ -314,7 +338,7 @@ trl_mac modules, where no endpoint is below +594 ps; expected size about 1.19 M 
 
 The trl_ctx worst path is the small top's, from the `timing.xing_start` port; in the small top
 that signal arrives about 160 ps after the 500 ps budget, so the whole large top would leave
-roughly +110 ps there (an estimate; the whole large top was not run). No setup path fails, so
+roughly +110 ps there (an estimate: the full-size top's timing above does not separate its data paths). No setup path fails, so
 no RTL was changed for timing.
 
 ## Place and route
