@@ -3,6 +3,7 @@
 # the whole top three reset synchronizers and four voters (--unit: a unit without the reset tree).
 import re
 import sys
+from collections import Counter
 
 COPIES = 3
 FLOP = re.compile(r'^\\?(\$_(S?DFF|DFFE|SDFFE|SDFFCE|ALDFF|DFFSR|DFFSRE)\w*_|(DFF|SDF|ASYNC_DFF)\w*_ASAP7\w*)$')
@@ -11,7 +12,8 @@ CELL = re.compile(r'^(\S+)\s+(\S+)\s*\((.*)\)$', re.S)
 
 
 def parse(text):
-    """Modules as {name: (port widths, cell types)}; any statement not understood is an error."""
+    """Modules as {name: ({port: (direction, width)}, [(cell type, instance)])}; any statement not
+    understood is an error."""
     text = re.sub(r'/\*.*?\*/|\(\*.*?\*\)|//[^\n]*', '', text, flags=re.S)
     mods = {}
     for name, body in re.findall(r'\bmodule\s+(\S+?)\s*\(.*?\);(.*?)\bendmodule\b', text, re.S):
@@ -21,12 +23,13 @@ def parse(text):
                 continue
             m = DECL.match(stmt)
             if m:
-                ports[m.group(4).lstrip('\\')] = abs(int(m.group(2)) - int(m.group(3))) + 1 if m.group(2) else 1
+                width = abs(int(m.group(2)) - int(m.group(3))) + 1 if m.group(2) else 1
+                ports[m.group(4).lstrip('\\')] = (m.group(1), width)
                 continue
             m = CELL.match(stmt)
             if not m or m.group(2).startswith('#'):
                 raise SyntaxError(f'{name}: not a mapped cell: {stmt[:80]}')
-            cells.append(m.group(1).lstrip('\\'))
+            cells.append((m.group(1).lstrip('\\'), m.group(2)))
         mods[name.lstrip('\\')] = (ports, cells)
     if not mods:
         raise SyntaxError('no module')
@@ -37,15 +40,16 @@ def main():
     unit = '--unit' in sys.argv
     path = [a for a in sys.argv[1:] if a != '--unit'][0]
     mods = parse(open(path).read())
-    uses = {name: sum(cells.count(name) for _, cells in mods.values()) for name in mods}
-    flops = {name: sum(1 for c in cells if FLOP.match(c)) for name, (_, cells) in mods.items()}
+    types = Counter(c for _, cells in mods.values() for c, _ in cells)
+    uses = {name: types[name] for name in mods}
+    flops = {name: sum(1 for c, _ in cells if FLOP.match(c)) for name, (_, cells) in mods.items()}
     kind = {name: name.split('$', 1)[0] for name in mods if uses[name]}  # slang adds $path
     errors, bits, count = [], 0, {'trl_tmr_reg': 0, 'trl_rst_sync': 0, 'trl_rst_vote': 0}
     for name, base in kind.items():
         if base in count:
             count[base] += uses[name]
         if base == 'trl_tmr_reg':
-            width = mods[name][0].get('d_i', 0)
+            width = mods[name][0].get('d_i', ('input', 0))[1]
             bits += width * uses[name]
             if width == 0 or flops[name] != COPIES * width:
                 errors.append(f'{name}: {flops[name]} flops for {width} bits')
