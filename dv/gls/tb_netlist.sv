@@ -1,11 +1,13 @@
-// Icarus bench on one routed block netlist with the ASAP7 cell models, from unknown flop values;
-// inputs other than clock and resets are random, a few bits changing each cycle.
-// +TEST=xstart: after reset every output in every cycle and every triplicated copy flop is known.
-// +TEST=upset: each copy flop in turn forced to its inverse for one cycle; outputs equal an unflipped twin.
+// Icarus bench on a netlist (a routed block, or the synthesized top) with the ASAP7 cell models, from
+// unknown flop values. +TEST=xstart: after reset every output in every cycle and every copy flop of
+// the triplicated registers known. +TEST=upset: copy flops forced one by one to their inverse for a
+// cycle; outputs equal an unflipped twin's. Blocks: random inputs; the top: fast-command lock, idle I2C.
 `timescale 1ns / 10ps
 module tb_netlist;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned FLIP_GAP = 23;  // cycles between flips, prime to the 10-cycle crossing
+  localparam int unsigned CYCLES_PER_XING = 10;
+  localparam logic [7:0] FC_IDLE = 8'hA5;  // Interface specification, Fast commands
 
   logic clk = 1'b0;
   logic rst_n;
@@ -20,10 +22,19 @@ module tb_netlist;
   int seen;
   logic flip_val;
   int output_changes = 0;  // cycles in which the reference outputs change: the stimulus reached them
+  int phase = 0;
+  logic fc_strobe = 1'b0;
+  logic [7:0] fc_code = FC_IDLE;
+  logic i2c_scl = 1'b1;
+  logic i2c_sda = 1'b1;
+  logic [6:0] i2c_addr = 7'h52;
 
-  // IN_BITS, OUT_BITS, NUM_COPY_FLOPS, stim, g_dut[0] (reference) and g_dut[1] (flipped) with
-  // their outs and mismatch words, check_copies_known, flip_copy, release_copy.
+  // NUM_DUTS, TOP_LEVEL, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, stim, g_dut[0]
+  // (reference) and g_dut[1] (flipped) with their outs and mismatch words, check_copies_known,
+  // show_upset, flip_copy, release_copy.
   `include "tb_netlist_dut.svh"
+  wire [OUT_BITS-1:0] twin_outs = g_dut[NUM_DUTS-1].outs;
+  wire [MISMATCH_BITS-1:0] twin_mismatch = g_dut[NUM_DUTS-1].mismatch;
   logic [OUT_BITS-1:0] outs_last;
 
   always #0.5 clk = ~clk;  // 1 ns period: zero-delay models, only the order of events matters
@@ -32,11 +43,15 @@ module tb_netlist;
     for (int i = 0; i < IN_BITS; i++) begin
       if ($urandom % 16 == 0) stim[i] = ~stim[i];
     end
+    // the top locks on an IDLE strobe every crossing once out of reset
+    fc_strobe = rst_n && phase == 0;
+    phase = (phase + 1) % CYCLES_PER_XING;
   end
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "xstart";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2);
     seed_state = seed;
     void'($urandom(seed_state));
     for (int i = 0; i < IN_BITS; i++) stim[i] = 1'($urandom);
@@ -48,17 +63,17 @@ module tb_netlist;
     rst_tmr_n = '1;
     @(posedge clk);
     #0.1 check_copies_known();
-    cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2);
     if (test == "upset") begin
       repeat (FLIP_GAP) @(posedge clk);
-      for (int i = 0; i < NUM_COPY_FLOPS; i++) begin
+      for (int i = 0; i < NUM_UPSET_FLOPS; i++) begin
         seen = mismatch_cycles;
+        if (TOP_LEVEL) show_upset(i);
         #0.1 flip_copy(i);
         flips++;
         @(posedge clk);
         #0.1 release_copy(i);
         repeat (FLIP_GAP - 1) @(posedge clk);
-        if (mismatch_cycles == seen) begin  // each flip reported, registered or not
+        if (!TOP_LEVEL && mismatch_cycles == seen) begin  // each flip reported; the top has no port for it
           $display("ERROR flip %0d: no mismatch", i);
           errors++;
         end
@@ -67,7 +82,8 @@ module tb_netlist;
       repeat (cycles) @(posedge clk);
     end
     $display("FIGURE %s seed %0d: %0d copy flops, %0d flips, %0d mismatch cycles, %0d cycles, outputs changed in %0d",
-             test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, cycles, output_changes);
+             test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, test == "upset" ? FLIP_GAP * (flips + 1) : cycles,
+             output_changes);
     $display("RESULT %s", errors == 0 ? "PASS" : "FAIL");
     $finish;
   end
@@ -75,11 +91,11 @@ module tb_netlist;
   // After reset: outputs known in every cycle, the twins' outputs equal, mismatch only when flipped.
   always @(negedge clk) begin
     if (rst_n) begin
-      if ($isunknown(g_dut[0].outs) || $isunknown(g_dut[1].outs) || $isunknown(g_dut[0].mismatch)) begin
+      if ($isunknown(g_dut[0].outs) || $isunknown(twin_outs) || $isunknown(g_dut[0].mismatch)) begin
         if (errors < 10) $display("ERROR %t unknown output %b", $time, g_dut[0].outs);
         errors++;
       end
-      if (g_dut[0].outs !== g_dut[1].outs) begin
+      if (g_dut[0].outs !== twin_outs) begin
         if (errors < 10) $display("ERROR %t outputs differ after flip %0d", $time, flips);
         errors++;
       end
@@ -87,7 +103,7 @@ module tb_netlist;
         if (errors < 10) $display("ERROR %t mismatch without a flip", $time);
         errors++;
       end
-      if (g_dut[1].mismatch !== '0) mismatch_cycles++;
+      if (twin_mismatch !== '0) mismatch_cycles++;
       if (g_dut[0].outs !== outs_last) output_changes++;
       outs_last = g_dut[0].outs;
     end
