@@ -1,10 +1,11 @@
-# Netlist tests (outside CI, after make pnr): a routed block in Icarus from unknown values
-# (X-start, one-copy upsets), and the routed trl_fc inside the small top bench against the model (smoke).
+# Netlist tests (outside CI): a routed block (after make pnr) or the small top's synthesized netlist
+# (after make synth SYN_BUILD=small) in Icarus from unknown values (X-start, one-copy upsets), and the
+# routed trl_fc inside the small top bench against the model (smoke).
 GLS_BUILD   := $(CURDIR)/build/gls
 GLS_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v dv/gls/fakeregfile_128x64.v
 
-.PHONY: gls gls-xstart gls-upset gls-port
+.PHONY: gls gls-xstart gls-upset gls-port gls-top-xstart gls-top-upset
 gls: gls-xstart gls-upset gls-port
 
 # X-start and upsets on one routed block: GLS_BLOCK = BUILD.MODULE of make pnr.
@@ -13,13 +14,31 @@ gls_top = $(word 2,$(subst ., ,$(GLS_BLOCK)))
 gls_dir = $(GLS_BUILD)/$(GLS_BLOCK)
 gls_netlist = $(CURDIR)/build/pnr/results/asap7/$(gls_top)/$(word 1,$(subst ., ,$(GLS_BLOCK)))/6_final.v
 
+# gls_run: directory, netlist, top, gen_dut options, test, vvp options.
+define gls_run
+	@mkdir -p $(1)
+	python3 dv/gls/gen_dut.py $(2) $(3) $(4) > $(1)/tb_netlist_dut.svh
+	iverilog -g2012 -I$(1) -s tb_netlist -o $(1)/tb.vvp dv/gls/tb_netlist.sv $(2) \
+	  $(GLS_CELLS) > $(1)/iverilog.log 2>&1 || (grep -v "ifnone with an edge" $(1)/iverilog.log; exit 1)
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $(1)/tb.vvp +TEST=$(5) $(6) 2>&1 | tee $(1)/$(5).log
+	grep -q '^RESULT PASS' $(1)/$(5).log
+endef
+
 gls-xstart gls-upset: gls-%:
-	@mkdir -p $(gls_dir)
-	python3 dv/gls/gen_dut.py $(gls_netlist) $(gls_top) > $(gls_dir)/tb_netlist_dut.svh
-	iverilog -g2012 -I$(gls_dir) -s tb_netlist -o $(gls_dir)/tb.vvp dv/gls/tb_netlist.sv $(gls_netlist) \
-	  $(GLS_CELLS) > $(gls_dir)/iverilog.log 2>&1 || (grep -v "ifnone with an edge" $(gls_dir)/iverilog.log; exit 1)
-	vvp -n $(gls_dir)/tb.vvp +TEST=$* | tee $(gls_dir)/$*.log
-	grep -q '^RESULT PASS' $(gls_dir)/$*.log
+	$(call gls_run,$(gls_dir),$(gls_netlist),$(gls_top),,$*,)
+
+# The whole small top, synthesized (1_2_yosys.v, hierarchical): X-start on one instance for
+# GLS_TOP_CYCLES cycles; upsets of one copy of each bit of the configuration registers and the commit
+# FSM's state and command, on a twin pair.
+GLS_TOP_NETLIST ?= $(CURDIR)/build/syn/results/asap7/trl_top/small/1_2_yosys.v
+GLS_TOP_CYCLES  ?= 400
+GLS_TOP_UPSET   ?= (u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\..*copy_q\[0\]|u_commit\.(u_state|u_cmd)\..*copy_q\[0\]
+
+gls-top-xstart:
+	$(call gls_run,$(GLS_BUILD)/small.trl_top.xstart,$(GLS_TOP_NETLIST),trl_top,--duts 1,xstart,+CYCLES=$(GLS_TOP_CYCLES))
+
+gls-top-upset:
+	$(call gls_run,$(GLS_BUILD)/small.trl_top.upset,$(GLS_TOP_NETLIST),trl_top,--upset '$(GLS_TOP_UPSET)',upset,)
 
 # Small top bench with trl_fc as its netlist; the bench takes only smoke in this build (TB_FC_NETLIST).
 GLS_TB_DIR := $(GLS_BUILD)/tb_small_fc
@@ -41,3 +60,20 @@ $(GLS_TB_DIR)/Vtb_top: $(GLS_BUILD)/trl_fc_netlist.v dv/gls/trl_fc_netlist_wrap.
 gls-port: $(GLS_TB_DIR)/Vtb_top
 	$< +TEST=smoke +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 | tee $(GLS_BUILD)/port.log | tail -5
 	grep -q '^RESULT PASS' $(GLS_BUILD)/port.log
+
+# The small top bench with the whole small top's netlist as its DUT: smoke through the ports only
+# (TB_TOP_NETLIST compiles every backdoor out and refuses the other tests). GLS_TOP_PORT_SRC='-f
+# rtl/trl_small.f' with another GLS_TOP_PORT_DIR builds the same bench on the RTL.
+GLS_TOP_PORT_DIR ?= $(GLS_BUILD)/tb_small_top
+GLS_TOP_PORT_SRC ?= rtl/trl_pkg.sv rtl/trl_regfile_pkg.sv $(GLS_TOP_NETLIST) $(GLS_CELLS)
+
+.PHONY: gls-top-port
+gls-top-port:
+	@mkdir -p $(GLS_TOP_PORT_DIR)
+	verilator $(subst -j $(TB_JOBS),-j 2,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
+	  +define+TRL_BUILD_SMALL +define+TB_TOP_NETLIST --Mdir $(GLS_TOP_PORT_DIR) $(GLS_TOP_PORT_SRC) $(TB_SV) \
+	  $(abspath $(TB_MODEL_SRC)) > $(GLS_TOP_PORT_DIR)/verilator.log 2>&1 || (tail -40 $(GLS_TOP_PORT_DIR)/verilator.log; exit 1)
+	grep -h '^- Verilator: Walltime' $(GLS_TOP_PORT_DIR)/verilator.log
+	/usr/bin/time -f "run: %e s, %M kB" $(GLS_TOP_PORT_DIR)/Vtb_top +TEST=smoke +SEED=1 +verilator+rand+reset+2 \
+	  +verilator+seed+1 2>&1 | tee $(GLS_TOP_PORT_DIR)/port.log | tail -6
+	grep -q '^RESULT PASS' $(GLS_TOP_PORT_DIR)/port.log

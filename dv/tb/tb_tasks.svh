@@ -60,6 +60,11 @@ task automatic bring_up(input bit garbage = 0);
   rst_n = 1'b1;
   tick();
   u_i2c_ctrl.checks_on = 1;
+`ifdef TB_TOP_NETLIST
+  // clear_done is inside the netlist: the specification's 12 cycles after the internal reset,
+  // which ends 2 cycles (the synchronizers) after rst_ni (Context store, after reset)
+  repeat (2 + 12) tick();
+`else
   for (int k = 0; dut.u_ctx.clear_done !== 1'b1; k++) begin
     if (k > 200) begin
       $display("RESULT FAIL test=%s seed=%0d: clear_done not seen 200 cycles after reset",
@@ -68,6 +73,7 @@ task automatic bring_up(input bit garbage = 0);
     end
     tick();
   end
+`endif
   repeat (lcg_range(rng, 0, 12)) tick();
 endtask
 
@@ -131,7 +137,9 @@ task automatic set_commit_target(input int m);
   /*verilator no_inline_task*/
   logic [MODULE_IDX_BITS:0] v;
   v = (m < 0) ? '0 : {1'b1, MODULE_IDX_BITS'(m)};
+`ifndef TB_TOP_NETLIST
   for (int i = 0; i < 3; i++) dut.u_ctx.u_commit_target.copy_q[i] <= v;
+`endif
   trl_model_commit_target(xing, m);
   commit_target = m;
   tick();
@@ -188,6 +196,7 @@ function automatic void upset_copy(input upset_target_e t, input int copy, input
                                    input int index = 0);
   logic [1:0] c;
   c = 2'(copy % 3);
+`ifndef TB_TOP_NETLIST
   case (t)
     UP_QUARANTINE:     `TB_FLIP(dut.u_ctx.u_quarantine, c, bit_idx);
     UP_SEL_STAGING:    `TB_FLIP(dut.u_ctx.u_sel_staging, c, bit_idx);
@@ -232,6 +241,7 @@ function automatic void upset_copy(input upset_target_e t, input int copy, input
     end
     default: ;
   endcase
+`endif
 endfunction
 
 // Module state from crossing xing + 1 (phase STATE_PHASE); returns once it is in force.
@@ -424,7 +434,9 @@ task automatic finish_test(input bit sweep = 1);
     for (int m = 0; m < NUM_MODULES; m++) tr_miss[m] = 0.0;
     set_fc_rates(0.0, 0.0, 0.0, 0.0);
     run_xings(3);
+`ifndef TB_TOP_NETLIST  // the sweep reads through the register-bus backdoor
     if (sweep) reg_sweep();
+`endif
     run_xings(LATENCY_XINGS + 1);
   end
   while (!bus_free()) tick();

@@ -10,7 +10,9 @@ task automatic start(input int profile, input int max_threshold, input int code 
   set_traffic(TR_MIX, 0.4, 0.0);
   set_fc_rates(0.0, 0.0, 0.0, 0.0);
   bring_up();
+`ifndef TB_TOP_NETLIST  // the netlist keeps the post-reset banks (zero) and module state
   load_contexts(profile, max_threshold);
+`endif
   lock(code);
 endtask
 
@@ -104,7 +106,9 @@ task automatic test_smoke();
   /*verilator no_inline_task*/
   tr_mode[0] = TR_SHOWER;
   run_xings(2);
+`ifndef TB_TOP_NETLIST  // the netlist's modules stay quarantined, as after reset
   set_state(ALL_MODULES & ~1, '0);
+`endif
   run_xings(200);
 endtask
 

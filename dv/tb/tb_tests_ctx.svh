@@ -1379,6 +1379,7 @@ task automatic do_ctx_garbage();
     bd_req_id++;
     tick();
   end
+`ifndef TB_TOP_NETLIST
   for (int i = 0; i < 3; i++) begin
     for (int n = 0; n < 4; n++) begin
       `TB_FLIP(dut.u_ctx.u_commit_target, 2'(i), lcg_range(rng, 0, MODULE_IDX_BITS));
@@ -1386,6 +1387,7 @@ task automatic do_ctx_garbage();
       `TB_FLIP(dut.u_ctx.u_sel_staging, 2'(i), lcg_range(rng, 0, NUM_MODULES - 1));
     end
   end
+`endif
 endtask
 
 task automatic test_ctx_reset();
@@ -1612,7 +1614,9 @@ task automatic test_ctx_wdog_force();
   reg_write(REG_ERR_CODE, 0, 0);
   run_to(xing + 1, 5);
   f = xing;
+`ifndef TB_TOP_NETLIST
   for (int i = 0; i < 2; i++) dut.u_ctx.u_commit.u_state.copy_q[i] <= CS_CHECKING;
+`endif
   trl_model_commit_force(f, 4, CS_CHECKING);  // lands in (f, 4)
   seen_loading = -1;
   for (int n = 0; n < 8 && seen_loading < 0; n++) begin

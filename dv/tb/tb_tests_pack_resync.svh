@@ -239,9 +239,14 @@ endfunction
 function automatic void dpat_rtl_deficits(output longint d[NUM_MODULES], output bit copies_equal);
   logic [NUM_MODULES*DEFICIT_BITS-1:0] c0;
   logic [DEFICIT_BITS-1:0] v;
+`ifdef TB_TOP_NETLIST
+  c0 = '0;
+  copies_equal = 0;
+`else
   c0 = dut.u_pack.u_alloc.u_deficit.copy_q[0];
   copies_equal = c0 == dut.u_pack.u_alloc.u_deficit.copy_q[1] &&
       c0 == dut.u_pack.u_alloc.u_deficit.copy_q[2];
+`endif
   for (int m = 0; m < NUM_MODULES; m++) begin
     v = c0[DEFICIT_BITS*m+:DEFICIT_BITS];
     d[m] = longint'($signed(v));
@@ -384,9 +389,11 @@ task automatic test_deficit_pattern();
   longint s;
   longint d_max;
   s = share_unit();
+`ifndef TB_TOP_NETLIST
   if ($bits(dut.u_pack.u_alloc.u_deficit.copy_q[0]) != NUM_MODULES * DEFICIT_BITS)
     fail($sformatf("deficit_pattern: u_deficit has %0d bits, the deficit table gives %0d x %0d",
                    $bits(dut.u_pack.u_alloc.u_deficit.copy_q[0]), NUM_MODULES, DEFICIT_BITS));
+`endif
   share_clear();
   for (int m = 0; m < NUM_MODULES; m++) begin
     in_p[m] = 1;

@@ -191,6 +191,7 @@ module tb_top;
   reg_path_e reg_path = PATH_BACKDOOR;  // route of untimed accesses; timed ones use the backdoor
   bit        bd_force = 1;
 
+`ifndef TB_TOP_NETLIST  // the whole top is its netlist (dv/gls): no backdoor
   initial begin
     forever begin
       if (bd_force) begin
@@ -207,6 +208,7 @@ module tb_top;
       @(bd_force);
     end
   end
+`endif
 
   // I2C path: ops handed to the worker, the bus requests it expects, the monitor's open request.
   reg_op  i2c_q       [$];
@@ -233,6 +235,7 @@ module tb_top;
   bit                       bd_flip = 0;
   int                       bd_req_id = 0;
 
+`ifndef TB_TOP_NETLIST
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_bd
     always @(bd_req_id) begin
       if (bd_bank == b) begin
@@ -247,6 +250,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // ---------------------------------------------------------------- upset backdoor
   // One bit of one copy of a trl_tmr_reg (Test access); the bit index wraps at the register width.
@@ -262,6 +266,7 @@ module tb_top;
   int upset_cal_bit = 0;
   int upset_cal_id = 0;
 
+`ifndef TB_TOP_NETLIST
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_cal_upset
     always @(upset_cal_id) begin
       if (upset_cal_module == m) begin
@@ -278,6 +283,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // ---------------------------------------------------------------- monitor and measurements
   logic [LANE_BITS-1:0] seen_words       [ LINK_WORDS];
@@ -717,10 +723,12 @@ module tb_top;
     s = sched_sel[xing];
     sched_quar.delete(xing);
     sched_sel.delete(xing);
+`ifndef TB_TOP_NETLIST
     for (int i = 0; i < 3; i++) begin
       dut.u_ctx.u_quarantine.copy_q[i]  <= q;
       dut.u_ctx.u_sel_staging.copy_q[i] <= s;
     end
+`endif
     for (int m = 0; m < NUM_MODULES; m++) trl_model_module_state(xing, m, int'(q[m]), int'(s[m]));
     st_quar = q;
     st_sel  = s;
@@ -729,9 +737,11 @@ module tb_top;
 
   function automatic void reg_complete(input reg_op op);
     bit exp_ok;
+`ifndef TB_TOP_NETLIST
     op.rsp_ok = dut.u_i2c.reg_bus.rsp_ok;
     op.rsp_err = int'(dut.u_i2c.reg_bus.rsp_err);
     op.rsp_rdata = dut.u_i2c.reg_bus.rsp_rdata;
+`endif
     if (op.backdoor) op.done = 1;  // an I2C op is done when its transfer is
     exp_ok = (op.model_err == 0);
     if (trace_reg) begin
@@ -840,6 +850,9 @@ module tb_top;
     reg_op op;
     bit    rsp;
     if (bd_force) return;
+`ifdef TB_TOP_NETLIST
+    return;  // the register bus is inside the netlist
+`else
     rsp = dut.u_i2c.reg_bus.rsp_valid;
     if (mon_cur != null) begin
       mon_wait++;
@@ -886,6 +899,7 @@ module tb_top;
     model_request(op);
     mon_cur  = op;
     mon_wait = 0;
+`endif
   endfunction
 
   // Hold point of the controller (last bit of a written word): when the word needs the settle
@@ -913,7 +927,11 @@ module tb_top;
     reg_op op;
     bit    ready;
     bit    rsp;
+`ifdef TB_TOP_NETLIST
+    rsp = 1'b0;  // no register access in the netlist build: a queued one times out and fails
+`else
     rsp = dut.u_i2c.reg_bus.rsp_valid;
+`endif
     bd_req_valid = 1'b0;
     read_cmp();
     if (reg_cur != null) begin
@@ -1166,6 +1184,11 @@ module tb_top;
 `ifdef TB_FC_NETLIST
     // trl_fc is its netlist (dv/gls): no backdoor into it, so only the port-level smoke runs.
     if (test_name != "smoke") $fatal(1, "netlist bench: %s needs trl_fc internals", test_name);
+`endif
+`ifdef TB_TOP_NETLIST
+    // the whole top is its netlist: smoke through the ports only (no context load, module state or
+    // register sweep), every lane frame against the model
+    if (test_name != "smoke") $fatal(1, "netlist bench: %s needs the top's internals", test_name);
 `endif
     if (test_name == "reset_upset") run_reset_upset();  // in tb_tests_rst.svh
     else if (test_name == "fairness_share") run_fairness_share();  // in tb_tests_pack.svh

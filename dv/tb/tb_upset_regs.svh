@@ -174,6 +174,7 @@ int                     ru_flip_id = 0;
   assign ru_val[id][1] = RU_VAL_BITS'(reg_path.copy_q[1]); \
   assign ru_val[id][2] = RU_VAL_BITS'(reg_path.copy_q[2]);
 
+`ifndef TB_TOP_NETLIST  // the whole top is its netlist: no copy to flip or peek
 if (1) begin : g_ru_regfile
   `RU_REG(ru_class_base(RU_WAS_LOCKED), dut.u_i2c.u_regfile.u_was_locked, 1)
 end
@@ -301,6 +302,7 @@ end
 if (1) begin : g_ru_c_drain
   `RU_REG(ru_class_base(RU_C_DRAIN), dut.u_ctx.u_clear.u_drain, 1)
 end
+`endif
 `undef RU_REG
 
 // ---------------------------------------------------------------- flip bookkeeping
