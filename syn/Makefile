@@ -31,7 +31,9 @@ synth-%:
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	python3 $(CURDIR)/pnr_report.py $(REPO)/build/pnr $(PNR_BLOCKS)
 
+# Each block from scratch: the flow's steps are file targets and would keep results of an older config.
 pnr-%:
+	rm -rf $(foreach d,logs reports results objects,$(REPO)/build/pnr/$(d)/asap7/$(pnr_top)/$(pnr_build))
 	@mkdir -p $(REPO)/build/pnr
 	echo $$(git -C $(REPO) rev-parse --short HEAD)$$(git -C $(REPO) diff --quiet HEAD -- rtl || echo +rtl-edits) \
 	  > $(REPO)/build/pnr/$*.commit
