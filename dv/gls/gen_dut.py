@@ -37,6 +37,7 @@ def main():
     ap.add_argument('netlist')
     ap.add_argument('top')
     ap.add_argument('--upset', default='', help='regex on the flop path: the copy flops flipped')
+    ap.add_argument('--max', type=int, default=0, help='at most this many of them, evenly spaced')
     ap.add_argument('--duts', type=int, choices=(1, 2), default=2, help='2: a reference and a flipped twin')
     args = ap.parse_args()
     mods = parse(Path(args.netlist).read_text())
@@ -48,6 +49,8 @@ def main():
     mms = [(n, w) for n, (d, w) in ports.items() if d == 'output' and 'mismatch' in n]
     flops = list(copy_flops(mods, args.top, []))
     upsets = [f for f in flops if re.search(args.upset, '.'.join(f[0]))]
+    if args.max and len(upsets) > args.max:
+        upsets = [upsets[i * len(upsets) // args.max] for i in range(args.max)]
     if not ins or not outs or not flops or not upsets or not (mms or top_level):
         sys.exit(f'{args.netlist}: inputs {len(ins)}, outputs {len(outs)}, mismatch outputs {len(mms)}, '
                  f'copy flops {len(flops)}, flipped {len(upsets)}: each must be non-zero (mismatch: blocks)')

@@ -28,17 +28,18 @@ gls-xstart gls-upset: gls-%:
 	$(call gls_run,$(gls_dir),$(gls_netlist),$(gls_top),,$*,)
 
 # The whole small top, synthesized (1_2_yosys.v, hierarchical): X-start on one instance for
-# GLS_TOP_CYCLES cycles; upsets of one copy of each bit of the configuration registers and the commit
-# FSM's state and command, on a twin pair.
+# GLS_TOP_CYCLES cycles; on a twin pair, GLS_TOP_FLIPS copy flops of the configuration registers and
+# the commit FSM's state and command (evenly spaced over their copies and bits), one at a time.
 GLS_TOP_NETLIST ?= $(CURDIR)/build/syn/results/asap7/trl_top/small/1_2_yosys.v
 GLS_TOP_CYCLES  ?= 400
-GLS_TOP_UPSET   ?= (u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\..*copy_q\[0\]|u_commit\.(u_state|u_cmd)\..*copy_q\[0\]
+GLS_TOP_UPSET   ?= u_regfile\.(u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\.|u_commit\.(u_state|u_cmd)\.
+GLS_TOP_FLIPS   ?= 24
 
 gls-top-xstart:
 	$(call gls_run,$(GLS_BUILD)/small.trl_top.xstart,$(GLS_TOP_NETLIST),trl_top,--duts 1,xstart,+CYCLES=$(GLS_TOP_CYCLES))
 
 gls-top-upset:
-	$(call gls_run,$(GLS_BUILD)/small.trl_top.upset,$(GLS_TOP_NETLIST),trl_top,--upset '$(GLS_TOP_UPSET)',upset,)
+	$(call gls_run,$(GLS_BUILD)/small.trl_top.upset,$(GLS_TOP_NETLIST),trl_top,--upset '$(GLS_TOP_UPSET)' --max $(GLS_TOP_FLIPS),upset,)
 
 # Small top bench with trl_fc as its netlist; the bench takes only smoke in this build (TB_FC_NETLIST).
 GLS_TB_DIR := $(GLS_BUILD)/tb_small_fc
