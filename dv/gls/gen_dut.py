@@ -38,7 +38,8 @@ def main():
     ap.add_argument('top')
     ap.add_argument('--upset', default='', help='regex on the flop path: the copy flops flipped')
     ap.add_argument('--max', type=int, default=0, help='at most this many of them, evenly spaced')
-    ap.add_argument('--duts', type=int, choices=(1, 2), default=2, help='2: a reference and a flipped twin')
+    ap.add_argument('--duts', type=int, choices=(1, 2), default=2,
+                    help='2: a reference and a flipped twin; 1: flips on the one, against a recorded run')
     args = ap.parse_args()
     mods = parse(Path(args.netlist).read_text())
     ports = mods[args.top][0]
@@ -100,10 +101,9 @@ def main():
     for task, body in (('flip_copy', 'begin flip_val = ~{0}; force {0} = flip_val; end'),
                        ('release_copy', 'release {0};')):
         print(f'task automatic {task}(input int i);\n  case (i)')
-        for i, (seg, pin) in enumerate(upsets if args.duts == 2 else []):
-            print(f'    {i}: ' + body.format(ref(1, seg, pin)))
-        print('    default: $fatal(1, "no flipped twin in this build");' if args.duts == 1 else '    default: ;')
-        print('  endcase\nendtask')
+        for i, (seg, pin) in enumerate(upsets):
+            print(f'    {i}: ' + body.format(ref(args.duts - 1, seg, pin)))
+        print('    default: ;\n  endcase\nendtask')
 
 if __name__ == '__main__':
     main()

@@ -27,19 +27,33 @@ endef
 gls-xstart gls-upset: gls-%:
 	$(call gls_run,$(gls_dir),$(gls_netlist),$(gls_top),,$*,)
 
-# The whole small top, synthesized (1_2_yosys.v, hierarchical): X-start on one instance for
-# GLS_TOP_CYCLES cycles; on a twin pair, GLS_TOP_FLIPS copy flops of the configuration registers and
-# the commit FSM's state and command (evenly spaced over their copies and bits), one at a time.
+# The whole small top, synthesized (1_2_yosys.v, hierarchical), one instance (two would not fit in
+# memory beside the other builds): X-start for GLS_TOP_CYCLES cycles; a run without flips recorded,
+# then GLS_TOP_FLIPS copy flops of the configuration registers and the commit FSM's state and command
+# (evenly spaced over their copies and bits) flipped one at a time, outputs against the record.
 GLS_TOP_NETLIST ?= $(CURDIR)/build/syn/results/asap7/trl_top/small/1_2_yosys.v
 GLS_TOP_CYCLES  ?= 400
 GLS_TOP_UPSET   ?= u_regfile\.(u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\.|u_commit\.(u_state|u_cmd)\.
 GLS_TOP_FLIPS   ?= 24
+GLS_TOP_DIR     := $(GLS_BUILD)/small.trl_top
 
-gls-top-xstart:
-	$(call gls_run,$(GLS_BUILD)/small.trl_top.xstart,$(GLS_TOP_NETLIST),trl_top,--duts 1,xstart,+CYCLES=$(GLS_TOP_CYCLES))
+$(GLS_TOP_DIR)/tb.vvp: $(GLS_TOP_NETLIST) dv/gls/tb_netlist.sv dv/gls/gen_dut.py
+	@mkdir -p $(@D)
+	python3 dv/gls/gen_dut.py $< trl_top --duts 1 --upset '$(GLS_TOP_UPSET)' --max $(GLS_TOP_FLIPS) > $(@D)/tb_netlist_dut.svh
+	/usr/bin/time -f "iverilog: %e s, %M kB" iverilog -g2012 -I$(@D) -s tb_netlist -o $@ dv/gls/tb_netlist.sv $< \
+	  $(GLS_CELLS) > $(@D)/iverilog.log 2>&1 || (grep -v "ifnone with an edge" $(@D)/iverilog.log; exit 1)
+	tail -1 $(@D)/iverilog.log
 
-gls-top-upset:
-	$(call gls_run,$(GLS_BUILD)/small.trl_top.upset,$(GLS_TOP_NETLIST),trl_top,--upset '$(GLS_TOP_UPSET)' --max $(GLS_TOP_FLIPS),upset,)
+gls-top-xstart: $(GLS_TOP_DIR)/tb.vvp
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +CYCLES=$(GLS_TOP_CYCLES) 2>&1 | tee $(GLS_TOP_DIR)/xstart.log
+	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/xstart.log
+
+gls-top-upset: $(GLS_TOP_DIR)/tb.vvp
+	vvp -n $< +TEST=upset +NO_FLIPS +REF_OUT=$(GLS_TOP_DIR)/ref_outs.txt > $(GLS_TOP_DIR)/upset_ref.log 2>&1
+	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/upset_ref.log
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=upset +REF_IN=$(GLS_TOP_DIR)/ref_outs.txt 2>&1 | \
+	  tee $(GLS_TOP_DIR)/upset.log
+	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/upset.log
 
 # Small top bench with trl_fc as its netlist; the bench takes only smoke in this build (TB_FC_NETLIST).
 GLS_TB_DIR := $(GLS_BUILD)/tb_small_fc

@@ -1,7 +1,9 @@
 // Icarus bench on a netlist (a routed block, or the synthesized top) with the ASAP7 cell models, from
 // unknown flop values. +TEST=xstart: after reset every output in every cycle and every copy flop of
 // the triplicated registers known. +TEST=upset: copy flops forced one by one to their inverse for a
-// cycle; outputs equal an unflipped twin's. Blocks: random inputs; the top: fast-command lock, idle I2C.
+// cycle; outputs equal an unflipped twin's, or with one instance (the top) those of a run without
+// flips (+REF_OUT=file records it, +REF_IN=file compares). Blocks: random inputs; the top:
+// fast-command lock, idle I2C.
 `timescale 1ns / 10ps
 module tb_netlist;
   localparam int unsigned RESET_CYCLES = 8;
@@ -28,6 +30,10 @@ module tb_netlist;
   logic i2c_scl = 1'b1;
   logic i2c_sda = 1'b1;
   logic [6:0] i2c_addr = 7'h52;
+  string ref_file;
+  int ref_fd = 0;
+  bit ref_write = 0;
+  bit no_flips;
 
   // NUM_DUTS, TOP_LEVEL, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, stim, g_dut[0]
   // (reference) and g_dut[1] (flipped) with their outs and mismatch words, check_copies_known,
@@ -36,6 +42,7 @@ module tb_netlist;
   wire [OUT_BITS-1:0] twin_outs = g_dut[NUM_DUTS-1].outs;
   wire [MISMATCH_BITS-1:0] twin_mismatch = g_dut[NUM_DUTS-1].mismatch;
   logic [OUT_BITS-1:0] outs_last;
+  logic [OUT_BITS-1:0] ref_outs;
 
   always #0.5 clk = ~clk;  // 1 ns period: zero-delay models, only the order of events matters
 
@@ -52,6 +59,16 @@ module tb_netlist;
     if (!$value$plusargs("TEST=%s", test)) test = "xstart";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2);
+    no_flips = $test$plusargs("NO_FLIPS");
+    if ($value$plusargs("REF_OUT=%s", ref_file)) begin
+      ref_fd = $fopen(ref_file, "w");
+      ref_write = 1;
+    end else if ($value$plusargs("REF_IN=%s", ref_file)) begin
+      ref_fd = $fopen(ref_file, "r");
+    end else if (test == "upset" && NUM_DUTS == 1) begin
+      $fatal(1, "one instance: the upset run needs +REF_IN (a run without flips, +REF_OUT)");
+    end
+    if (ref_file != "" && ref_fd == 0) $fatal(1, "cannot open %s", ref_file);
     seed_state = seed;
     void'($urandom(seed_state));
     for (int i = 0; i < IN_BITS; i++) stim[i] = 1'($urandom);
@@ -67,13 +84,15 @@ module tb_netlist;
       repeat (FLIP_GAP) @(posedge clk);
       for (int i = 0; i < NUM_UPSET_FLOPS; i++) begin
         seen = mismatch_cycles;
-        if (TOP_LEVEL) show_upset(i);
-        #0.1 flip_copy(i);
-        flips++;
+        if (!no_flips) begin
+          if (TOP_LEVEL) show_upset(i);
+          #0.1 flip_copy(i);
+          flips++;
+        end
         @(posedge clk);
-        #0.1 release_copy(i);
+        if (!no_flips) #0.1 release_copy(i);
         repeat (FLIP_GAP - 1) @(posedge clk);
-        if (!TOP_LEVEL && mismatch_cycles == seen) begin  // each flip reported; the top has no port for it
+        if (!TOP_LEVEL && !no_flips && mismatch_cycles == seen) begin  // each flip reported; the top has no port for it
           $display("ERROR flip %0d: no mismatch", i);
           errors++;
         end
@@ -82,9 +101,10 @@ module tb_netlist;
       repeat (cycles) @(posedge clk);
     end
     $display("FIGURE %s seed %0d: %0d copy flops, %0d flips, %0d mismatch cycles, %0d cycles, outputs changed in %0d",
-             test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, test == "upset" ? FLIP_GAP * (flips + 1) : cycles,
+             test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, test == "upset" ? FLIP_GAP * (NUM_UPSET_FLOPS + 1) : cycles,
              output_changes);
     $display("RESULT %s", errors == 0 ? "PASS" : "FAIL");
+    if (ref_fd != 0) $fclose(ref_fd);
     $finish;
   end
 
@@ -99,11 +119,18 @@ module tb_netlist;
         if (errors < 10) $display("ERROR %t outputs differ after flip %0d", $time, flips);
         errors++;
       end
-      if (g_dut[0].mismatch !== '0) begin
+      if ((NUM_DUTS == 2 || no_flips) && g_dut[0].mismatch !== '0) begin  // g_dut[0] unflipped
         if (errors < 10) $display("ERROR %t mismatch without a flip", $time);
         errors++;
       end
       if (twin_mismatch !== '0) mismatch_cycles++;
+      if (ref_fd != 0 && ref_write) $fdisplay(ref_fd, "%h", g_dut[0].outs);
+      if (ref_fd != 0 && !ref_write) begin
+        if ($fscanf(ref_fd, "%h\n", ref_outs) != 1 || ref_outs !== g_dut[0].outs) begin
+          if (errors < 10) $display("ERROR %t outputs differ from the run without flips after flip %0d", $time, flips);
+          errors++;
+        end
+      end
       if (g_dut[0].outs !== outs_last) output_changes++;
       outs_last = g_dut[0].outs;
     end
