@@ -605,14 +605,13 @@ under 9 s. Not measured on this build: the large runs (no large binary was built
 branch), ``i2c_ops`` and ``i2c_ops_clear`` (stopped by the earlier 1,800-s wall guard after 7
 minutes of CPU on the loaded machine) and the other 45 small runs (stopped unfinished).
 
-``cover_walk`` 1..10 (added after that run; instrumented small build of this branch, load about
+``cover_walk`` 1..10 (added after that run; instrumented small build, load about
 22): 14.1 to 15.7 s of CPU each, 147 s together.
 
-No seed is cut. The clean-clone CI run of commit a57a52c measured the whole list: 159 runs,
-6,257 s of simulator CPU in all (the four small I2C runs 2,274 s of it, the longest
-``small/i2c_ops`` 727 s), 987 s wall on 8 cores with the unit runs and the coverage report
-(README, CI time). On 2 cores that is about 52 minutes of the 120 (estimated); the list is kept
-whole and ``make mutants`` left ``make ci`` instead (it is back, cheaper: Mutation). The large
+No seed is cut. This landing's clean-clone CI run (commit 839622a) measured the whole list:
+178 runs, 4,709 s of simulator CPU in all (the longest ``small/i2c_ops`` 556 s), 905 s wall on 8
+cores with the unit runs beside it (README, CI time); the previous landing's run: 159 runs,
+6,257 s. The large
 build's three I2C-pin runs (about an hour of CPU each) are in ``dv/tb/tests_long.txt``
 (``make test-long``), outside CI.
 
@@ -657,8 +656,9 @@ from the specification. No ``coverage_off`` comment is in ``rtl/``. The
 uncovered lines and branch arms are listed in ``build/cov/holes.txt``, the annotated sources in
 ``build/cov/annotate``.
 
-Cover bins, 19 December: the runs below merged with ``verilator_coverage --write``, reported
-with ``--report summary,hier`` and counted by ``cov_units.py`` with the branch's
+Cover bins: the runs below merged with ``verilator_coverage --write``, reported
+with ``--report summary,hier`` and counted by ``cov_units.py`` with that
+commit's
 ``dv/cov/waivers.txt`` (cover groups' bins and the top bench's cover properties; a bin is a
 hierarchy point of one). "Small list" is every ``small`` line of ``dv/tb/tests.txt`` but the I2C
 pin runs and ``ctx_read_refused`` (about 40 minutes of CPU on this machine, not run); the large
@@ -667,10 +667,11 @@ runs and the unit benches were not run either.
 ==========================================  =====  ========  ================================
 runs                                        hit    excluded  neither hit nor excluded
 ==========================================  =====  ========  ================================
-main, clean-clone CI ``make coverage``      --     144       488
-main's bench (5db529e), small list          372    144       498
-this bench, small list with ``cover_walk``  829    0         16: context cross 2, register
-1..10                                                        cross 3, I2C checker covers 11
+clean-clone CI ``make coverage``, a57a52c   --     144       488
+bench of 5db529e, small list                372    144       498
+small list with ``cover_walk`` 1..10        829    0         16: context cross 2, register
+                                                             cross 3, I2C checker covers 11
+clean-clone CI ``make coverage``, 839622a   864    0         16 (the same 16)
 ==========================================  =====  ========  ================================
 
 Of the 16, ``copy_x_active_x_bcr_x_clr_busy_x_tr_on`` and ``swap_x_quar_x_bcr_x_clr_busy_x_tr_on``
@@ -929,10 +930,10 @@ too but run over 100 s unmutated), M22 from secded to ctx_upset_staging. The com
 CPU, 1,090 s of it the trl_i2c unit-bench build. The earlier runs of the day, below, are kept for
 their times.
 
-Results of 19 December (small build, seed 1): ``make mutants MUT_JOBS=2 MUT_BUILDS=1`` built the
+Earlier results (small build, seed 1): ``make mutants MUT_JOBS=2 MUT_BUILDS=1`` built the
 small schema copy of commit 9cf38c4 (925 s wall, 468 s CPU at -j2 on the loaded machine; front end
 66 s CPU) and was stopped in the I2C unit-bench build (over 14 minutes) to rebuild for M20; the
-top-level rows were run by hand on that binary with the runner's command lines.
+top-level rows were run on that binary with the runner's command lines.
 
 ==========  =====  ======================================================================
 result      rows   which
@@ -942,7 +943,7 @@ killed      22     M25 (``make mutants MUT_IDS="M23 M25"``: a_wr_req_match), M01
                    ``make mutants MUT_IDS=M20`` on commit 9cf38c4 with the checker fix
                    (VOTER_MISMATCH_CNT 0 after the first flip; 401 s wall, 336 s CPU)
 equivalent  1      M19 (survives ctx_ops): eqy proved all 1,531 partitions (336 s wall, 219 s
-                   CPU, run by hand with the runner's steps on the RTL of commit b5f467c)
+                   CPU, run with the runner's steps on the RTL of commit b5f467c)
 waived      1      M08 (survives smoke): seg_lo of lanes 77..79 has no reader; its eqy run was
                    stopped in the partition step after 45 minutes, so a waiver, not a proof
 not run     6      M11..M14 (``unit_pack_4``: schema build not reached); M23 (its line continues
