@@ -54,6 +54,8 @@ make test-long          # outside CI: the large build's runs through the I2C pin
 make synth              # outside CI: synthesis and the TMR check (SYN_BUILD=large|small, SYN_UNITS=...)
 make pnr                # outside CI: synthesis to routing per block (PNR_BLOCKS=BUILD.MODULE ...)
 make gls                # outside CI, after make pnr: netlist X-start, upset and top-bench smoke runs
+make gls-top-xstart gls-top-upset gls-top-port  # outside CI, after make synth SYN_BUILD=small:
+                        # the whole small top's netlist (not yet run: Known issues)
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys with read_slang, SymbiYosys with its solvers, eqy, gcc,
