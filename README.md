@@ -384,13 +384,14 @@ module and crossing is the total at WC times 25 ns over the modules the block se
 | trl_i2c_target (small) | 2,550 | 325.8 | 42.5 % | +1484.6 | 0.0 | +1744.9 | 0.0 | +4.4 | 0 | yes | 0.253 | 0.398 | 1.58 (4) | 97c5293 | `make pnr PNR_BLOCKS=small.trl_i2c_target` |
 | trl_ctx_clear (small) | 626 | 75.2 | 42.6 % | +1035.6 | 0.0 | +1264.6 | 0.0 | +8.5 | 0 | yes | 0.060 | 0.094 | 0.37 (4) | c95e625 | `make pnr PNR_BLOCKS=small.trl_ctx_clear` |
 | trl_pack_lane (small) | 3,634 | 358.4 | 43.5 % | +1306.7 | 0.0 | +1672.2 | 0.0 | +12.2 | 0 | yes | 0.479 | 0.756 | 2.99 (4) | 1b446e5 | `make pnr PNR_BLOCKS=small.trl_pack_lane` |
+| trl_health (small) | 6,470 | 910.6 | 41.2 % | +882.3 | 0.0 | +1189.7 | 0.0 | +33.3 | 0 | yes | 0.790 | 1.250 | 4.94 (4) | 3472a6e | `make pnr PNR_BLOCKS=small.trl_health` |
 
 Per block: trl_fc whole (it is its own unit); trl_i2c_target is the I2C target of trl_i2c (the
 register file, the rest of that unit, is not run); trl_ctx_clear is the clear engine of trl_ctx;
-trl_pack_lane is one lane of trl_pack. The trl_fc, trl_i2c_target and trl_ctx_clear rows are of
+trl_pack_lane is one lane of trl_pack; trl_health whole. The trl_fc, trl_i2c_target and trl_ctx_clear rows are of
 earlier landings' RTL and ran without the hold margin (their hold slack was positive); the
-trl_pack_lane row is of this landing's RTL (its RTL is unchanged by the later commits) with the
-margin (the run with margin 0 on the same RTL: hold -0.1 ps at BC, on `send_valid_q` through one
+trl_pack_lane and trl_health rows are of this landing's RTL (unchanged in those units by the later
+commits) with the margin (the run with margin 0 on the same RTL: hold -0.1 ps at BC, on `send_valid_q` through one
 gate into the `lane_sof_o` and `lane_data_o` output flops of the same clock leaf, where the clock
 tree's repair had seen +1.35 ps and added no buffer). Each row: `make pnr PNR_BLOCKS=...` as
 named, then `python3 syn/pnr_report.py build/pnr BLOCKS` for the table.
@@ -430,10 +431,10 @@ whole top, the data-path timing of the full-size top, the CI time aim).
 
 Features not yet built or not yet run:
 - `make pnr`: routed and clean: small trl_fc, trl_i2c_target, trl_ctx_clear (earlier landings'
-  RTL) and trl_pack_lane (this landing's, with the 10 ps hold margin). Not run for want of a free
-  heavy-run slot beside the full-size synthesis: small trl_health, trl_ctx_commit, trl_pack and
-  trl_fmt (queued behind it; not finished at this landing), and the three earlier rows on this
-  landing's RTL. Not attempted: the whole top, trl_mac (trl_mac_l1, trl_mac_l2), trl_in
+  RTL), trl_pack_lane and trl_health (this landing's, with the 10 ps hold margin). Not run for want
+  of a free heavy-run slot beside the full-size synthesis: small trl_ctx_commit, trl_pack and
+  trl_fmt (queued; not finished at this landing), and the three earlier rows on this landing's
+  RTL. Not attempted: the whole top, trl_mac (trl_mac_l1, trl_mac_l2), trl_in
   (trl_in_module), a reduced trl_ctx, the register file, the large trl_pack and trl_fmt.
 - The full-size top (Synthesis): synthesized and its triplication checked, but its data paths'
   slack is not separated from the unbuffered reset tree in the flow's post-synthesis report, and
