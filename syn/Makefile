@@ -19,13 +19,18 @@ check_tmr = $(if $(filter $(2),$(TMR_FREE)),@echo "check_tmr skipped: $(2) has n
             python3 $(CURDIR)/check_tmr.py $(if $(filter trl_top,$(2)),,--unit) \
             $(REPO)/build/$(3)/results/asap7/$(2)/$(1)/1_2_yosys.v)
 
-.PHONY: synth pnr
+.PHONY: synth pnr synth-datapath
 synth: $(addprefix synth-,$(SYN_UNITS))
 	python3 $(CURDIR)/pnr_report.py --synth $(REPO)/build/syn $(addprefix $(SYN_BUILD).,$(SYN_UNITS))
 
 synth-%:
 	$(call orfs,$(SYN_BUILD),$*,syn) synth-report
 	$(call check_tmr,$(SYN_BUILD),$*,syn)
+
+# Data-path setup timing of the synthesized whole top (after synth-trl_top), reset nets set aside.
+synth-datapath:
+	$(call orfs,$(SYN_BUILD),trl_top,syn) run RUN_SCRIPT=$(CURDIR)/synth_datapath.tcl RUN_LOG_NAME_STEM=1_datapath
+	cat $(REPO)/build/syn/reports/asap7/trl_top/$(SYN_BUILD)/1_datapath.rpt
 
 # pnr-BUILD.MODULE, one after another (each takes NUM_CORES).
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
