@@ -610,7 +610,7 @@ minutes of CPU on the loaded machine) and the other 45 small runs (stopped unfin
 
 No seed is cut. This landing's clean-clone CI run (commit 839622a) measured the whole list:
 178 runs, 4,709 s of simulator CPU in all (the longest ``small/i2c_ops`` 556 s), 905 s wall on 8
-cores with the unit runs beside it (README, CI time); the previous landing's run: 159 runs,
+cores with the unit runs beside it (Sign-off figures, CI time); the previous landing's run: 159 runs,
 6,257 s. The large
 build's three I2C-pin runs (about an hour of CPU each) are in ``dv/tb/tests_long.txt``
 (``make test-long``), outside CI.

@@ -1,11 +1,11 @@
 # make synth and make pnr: the stock OpenROAD flow on ASAP7, one block per run from config.mk and
-# constraints.sdc; pnr_report.py reads the flow's reports into the README table.
+# constraints.sdc; pnr_report.py reads the flow's reports into the Sign-off figures table.
 SYN_BUILD ?= large
 # Large units, longest first; the whole large top (about 2 M cells) is past one run here.
 SYN_UNITS_large := trl_mac trl_ctx trl_in trl_i2c trl_pack trl_fmt trl_fc trl_health
 SYN_UNITS_small := trl_top
 SYN_UNITS ?= $(SYN_UNITS_$(SYN_BUILD))
-# pnr blocks as BUILD.MODULE, small ones first (README, Place and route, says which size each is).
+# pnr blocks as BUILD.MODULE, small ones first (Sign-off figures, Place and route, says which size each is).
 PNR_BLOCKS ?= small.trl_fc small.trl_i2c_target small.trl_ctx_clear small.trl_pack_lane small.trl_health \
               small.trl_ctx_commit small.trl_pack small.trl_fmt
 REPO := $(abspath ..)

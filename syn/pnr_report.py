@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# README table of make pnr (or, with --synth, cells and area of make synth) from the flow's reports;
+# Sign-off figures table of make pnr (or, with --synth, cells and area of make synth) from the flow's reports;
 # fails on a missing report or section, an unparsed line or a negative slack.
 import json
 import re
