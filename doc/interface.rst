@@ -140,6 +140,9 @@ kept                    configuration; a pending register write (commits on the 
                         step while unlocked, step 0 of the new lock is the next); counters and
                         status; packer deficits D and start s, as updated by every frame whose
                         allocation (phase 6 of crossing t + 5) came before the forced value
+TRAIN_DROP_CNT          counts a training frame in flight if its allocation came before the
+                        forced value, as for D and s; a frame dropped before its allocation is not
+                        counted
 ======================  ========================================================================
 
 Outputs until the bound: the lane frame being sent is cut; ``lane_data_o`` and ``lane_sof_o`` are
@@ -447,14 +450,16 @@ id      FSM             bound                                        safe state
                                                                      own select; RESULT WATCHDOG
 2       clear           32 crossings from its step                   clear abandoned, CLEAR_BUSY 0,
                                                                      CLEAR_DONE 0
-3       training        TRAIN_LEN + 1 crossings                      training off
+3       training        TRAIN_LEN + 1 crossings, TRAIN_LEN of the    training off: frames k .. k +
+                        window's start k                             TRAIN_LEN train, none after
 4       phase           phase counter outside 0..9                   unlocked until the next strobe
                                                                      (Phase restart)
 5       I2C target      2^20 cycles without SCL edge in a transfer   idle, SDA released
 ======  ==============  ===========================================  ==================================
 
 LOADING and IDLE have none. A test forces a stuck state by writing two copies of a triplicated
-state register (Test access).
+state register (Test access); that cycle is a voter mismatch like an upset (VOTER_MISMATCH_CNT,
+ERR_STATUS.VOTER).
 
 Commit results and errors
 -------------------------
@@ -502,8 +507,9 @@ BCR             0xAA     BC(k) = BCR_VALUE
 RESYNC          0x96     packer start s = 0 for crossing k; the deficits D are kept
 TEST            0xF0     every module's frame k uses TEST_PATTERN
 LINK_RESET      0x55     lane frames of aligned crossings k .. k + TRAIN_LEN - 1 carry
-                         TRAIN_WORD; a LINK_RESET inside the window restarts it; TRAIN_LEN 0
-                         gives none
+                         TRAIN_WORD, TRAIN_LEN as in force for aligned crossing k (a write
+                         inside the window acts from the next LINK_RESET); a LINK_RESET inside
+                         the window restarts it; TRAIN_LEN 0 gives none
 ==============  =======  ======================================================================
 
 BC (12 bits): BC(0) = 0 unless a BCR arrives in crossing 0; BC(k+1) = 0 if BC(k) + 1 >=
@@ -597,7 +603,8 @@ Lane frame
 The frame is the packets in module order 0..N-1, concatenated from frame bit 0, zero-filled to
 C bits. Frame word w is frame bits 16 w .. 16 w + 15, frame bit 16 w in word bit 15. In crossing
 t + 6, lane l carries word p L + l on phase p. A training frame carries TRAIN_WORD (0xC35A) in
-every word and its packets are dropped (TRAIN_DROP_CNT counts one per training frame).
+every word and its packets are dropped (TRAIN_DROP_CNT counts one per training frame, at its
+allocation on phase 6 of crossing t + 5).
 
 Registers
 =========
@@ -640,11 +647,12 @@ address                 name                acc.  fields                        
 ======================  ==================  ====  ===============================================  =================
 
 RO: write refused (ERR_READ_ONLY). W1C: write 1 to clear a bit. RC: any write clears. Counters
-are 16-bit, saturating, triplicated. VOTER_MISMATCH_CNT counts the cycles in which a mismatch
-report reaches trl_health, 2 to 5 cycles after the upset depending on the unit: upsets in two
-units a few cycles apart may count once. An address not in the table, or marked *(not yet built)*,
-is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and records
-ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above are
+are 16-bit, saturating, triplicated. VOTER_MISMATCH_CNT counts the cycles in which the copies of
+any triplicated register differ: one per single-copy upset (the voter rewrites the copy on the
+next edge) and per two-copy write (Test access); upsets in one cycle count once, upsets in
+different cycles once each, whichever units they are in. An address not in the table, or marked
+*(not yet built)*, is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and
+records ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above are
 reserved. When several refusals apply, the lowest code is given.
 
 Refusals
@@ -762,6 +770,8 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   map); the clear FSM ``trl_top.u_ctx.u_clear``: ``u_state``,
   ``u_job``, ``u_report``, ``u_row``, ``u_wdog``, ``u_drain``;
 * watchdog forcing (write two copies): ``u_fc.u_train_left`` (training crossings left);
+* a two-copy write (a forced state, the training counter, a phase restart) of a value the third
+  copy does not hold is one cycle of voter mismatch, counted as an upset is (Registers);
 * phase restart: write ``trl_top.u_fc.u_phase.copy_q[0]`` and ``copy_q[1]`` with one value in
   10..15 between two clock edges; the voted ``u_fc.u_phase.q_o`` shows it until the next edge
   (the cycle of the forced value), when the copies reload from the design. Timing, Phase
