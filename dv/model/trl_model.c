@@ -71,6 +71,10 @@ enum {
 #define WDOG_ID_TRAINING 3u
 #define WDOG_ID_PHASE 4u
 #define WDOG_ID_I2C 5u
+/* Voter mismatch: a count and ERR_STATUS.VOTER may follow the mismatch cycle by this many cycles. */
+#define VOTER_SLACK CYCLES_PER_XING
+/* Mismatch cycles remembered, so that two reports of one cycle count once. */
+#define VOTER_LOG 8
 /* Training watchdog trip: cycles either side left open (the trip crossing is open by one). */
 #define TRAIN_WDOG_SLACK (2 * CYCLES_PER_XING)
 
@@ -772,7 +776,7 @@ enum {
   CN_ERR_COMMIT,
   CN_ERR_WDOG,
   CN_ERR_I2C,  /* ERR_STATUS.I2C: partial word, I2C time-out */
-  CN_VOTER,    /* VOTER_MISMATCH_CNT: only the two-copy phase force of a restart */
+  CN_VOTER,    /* VOTER_MISMATCH_CNT: cycles with copies differing, as the bench reports them */
   CN_ERR_VOTER,
   CN_ERR_CODE, /* event log only: async captures into ERR_CODE */
   CN_COUNT
@@ -878,6 +882,8 @@ typedef struct {
   span_t cnt_open[CN_COUNT];  /* cycles a count is left open, until its next clear */
   span_t ev[CN_COUNT][EV_LOG];
   unsigned char ev_pos[CN_COUNT];
+  int voter_t[VOTER_LOG];  /* cycles of the latest voter mismatches, plus one (0: none) */
+  int voter_pos;
   size_t clr_next;  /* write log: clears of the counters above */
   size_t crc_next;  /* write log: STAGE_CRC writes, stored when they commit (end of phase 9) */
   change_t crc_log[CHG_LOG];
@@ -978,7 +984,6 @@ typedef struct {
   int train_bound;        /* its watchdog bound, TRAIN_LEN + 1 at the window's start */
   int train_force_from;   /* aligned crossing a forced counter acts from, -1 none */
   int train_force_left;
-  int train_open;         /* frame a watchdog trip leaves open, -1 none */
   result_t result[RING];
 
   /* counters and sticky bits, crossing by crossing */
@@ -988,7 +993,6 @@ typedef struct {
   unsigned fc_code_err_cnt;
   unsigned fc_phase_err_cnt;
   unsigned train_drop_cnt;
-  int train_drop_open;  /* a training frame allocated next to a forced phase: count open until cleared */
   int sticky_fc;
   int sticky_frame;
 
@@ -1079,7 +1083,6 @@ void trl_model_reset(int num_modules) {
   model.processed = -1;
   model.finalized = -1;
   model.train_force_from = -1;
-  model.train_open = -1;
   model.err_code_t = -1000;
   store_reset();
 }
@@ -1137,6 +1140,8 @@ void trl_model_commit_target(int xing, int module) {
 }
 
 static void apply_force(int value, int t);
+static void store_to(int t, int full);
+static void voter_mismatch(int t);
 
 void trl_model_commit_force(int xing, int phase, int state) {
   ensure_ready();
@@ -1177,6 +1182,17 @@ void trl_model_train_force(int xing, int phase, int left) {
   }
   model.train_force_from = from;
   model.train_force_left = left < 0 ? 0 : left;
+  int t = 10 * ix(xing) + phase;
+  store_to(t - 1, 1);
+  if (model.train_force_left != model.train_left) voter_mismatch(t);
+}
+
+void trl_model_voter_mismatch(int xing, int phase) {
+  ensure_ready();
+  if (!model.locked || xing < 0) return;
+  int t = 10 * ix(xing) + phase;
+  store_to(t - 1, 1);
+  voter_mismatch(t);
 }
 
 /* ------------------------------------------------------------------ context store: banks */
@@ -1322,6 +1338,20 @@ static void count_event(int id, int t) {
 static void sticky_event(int id, int lo, int hi) {
   model.st.live[id] = 1;
   note_event(id, lo, hi);
+}
+
+/* Copies of a triplicated register differ in cycle t (Registers): one count per such cycle,
+ * whichever units the mismatches are in. */
+static void voter_mismatch(int t) {
+  store_t *st = &model.st;
+  for (int i = 0; i < VOTER_LOG; i++) {
+    if (st->voter_t[i] == t + 1) return;
+  }
+  st->voter_t[st->voter_pos] = t + 1;
+  st->voter_pos = (st->voter_pos + 1) % VOTER_LOG;
+  st->live[CN_VOTER] = sat_add(st->live[CN_VOTER], 1);
+  note_event(CN_VOTER, t, t + VOTER_SLACK);
+  sticky_event(CN_ERR_VOTER, t, t + VOTER_SLACK);
 }
 
 /* Whether an event of id may fall in cycles [lo, hi]. */
@@ -1725,9 +1755,9 @@ static void fill_view(acc_view_t *v, const unsigned char *quar, int busy) {
 /* Step k at the edge t = 10 (k + 1): BC, backdoor state, command, transition, automatic
  * quarantine; the state left is that of frame k. */
 /* Training window of aligned crossing k (LINK_RESET, TRAIN_LEN) and its watchdog (Watchdogs,
- * id 3): at most TRAIN_LEN + 1 crossings, TRAIN_LEN as in force where the window starts. Only a
- * forced counter reaches the bound; the trip ends training from crossing k and leaves open
- * whether frame k - 1 trained (the frame and its TRAIN_DROP_CNT count). */
+ * id 3): at most TRAIN_LEN + 1 crossings, TRAIN_LEN as in force where the window starts, for the
+ * window's length and its bound. Only a forced counter reaches the bound; the trip ends training
+ * from crossing k, frame k - 1 being the last of the TRAIN_LEN + 1. */
 static int train_window(int k, int code, const cfg_t *cfg, int t) {
   store_t *st = &model.st;
   if (model.train_force_from >= 0 && k >= model.train_force_from) {
@@ -1741,7 +1771,6 @@ static int train_window(int k, int code, const cfg_t *cfg, int t) {
   if (model.train_left > 0 && model.train_run == 0) model.train_bound = (int)cfg->train_len + 1;
   if (model.train_left > 0 && model.train_run >= model.train_bound) {
     model.train_left = 0;
-    model.train_open = k - 1;
     if (model.err_code != 0 && !model.err_code_async && t - model.err_code_t <= TRAIN_WDOG_SLACK) {
       model.err_code_open = 1;  /* a refusal just before may come after the trip */
     }
@@ -2008,6 +2037,7 @@ static void apply_force(int value, int t) {
   store_t *st = &model.st;
   value &= 7;
   if (value == st->state) return;  /* the voted value does not change */
+  voter_mismatch(t);  /* the two written copies against the third */
   close_windows(W_FORCE, t / 10);
   st->state = value;
   st->forced = value != CS_IDLE && value != CS_LOADING;
@@ -2156,10 +2186,7 @@ static void counter_clear(const write_t *w) {
     case R_FRAME_ERR_CNT: model.frame_err_cnt[w->reg.index] = 0; break;
     case R_FC_CODE_ERR_CNT: model.fc_code_err_cnt = 0; break;
     case R_FC_PHASE_ERR_CNT: model.fc_phase_err_cnt = 0; break;
-    case R_TRAIN_DROP_CNT:
-      model.train_drop_cnt = 0;
-      model.train_drop_open = 0;
-      break;
+    case R_TRAIN_DROP_CNT: model.train_drop_cnt = 0; break;
     case R_ERR_STATUS:
       if ((w->data >> ERRS_FC) & 1u) model.sticky_fc = 0;
       if ((w->data >> ERRS_FRAME) & 1u) model.sticky_frame = 0;
@@ -2200,11 +2227,8 @@ static void finalize_one(int c) {
   }
   int t = c - TRAIN_COUNT_LAG;
   if (t >= 0 && model.result[t % RING].tag == t && model.result[t % RING].train) {
+    /* counted at its allocation: a frame dropped by a phase restart before it is never processed */
     model.train_drop_cnt = sat_add(model.train_drop_cnt, 1);
-    /* allocated in the forced crossing or the one before: the restart may cut its count */
-    if (model.cut_tag[c % RING] == c || model.cut_tag[(c + 1) % RING] == c + 1) {
-      model.train_drop_open = 1;
-    }
   }
   while (model.fin_next < model.wlog_n && model.wlog[model.fin_next].in_force <= c) {
     counter_clear(&model.wlog[model.fin_next++]);
@@ -2537,7 +2561,7 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
     case R_FC_CODE_ERR_CNT: value = model.fc_code_err_cnt; break;
     case R_FC_PHASE_ERR_CNT: value = model.fc_phase_err_cnt; break;
     case R_TRAIN_DROP_CNT: value = model.train_drop_cnt; break;
-    case R_VOTER_MISMATCH_CNT: value = st->snap[CN_VOTER]; break;  /* restarts only, no upsets */
+    case R_VOTER_MISMATCH_CNT: value = st->snap[CN_VOTER]; break;
     case R_CAL: value = cfg->cal[r.index][r.cell]; break;
     case R_CTX_CMD: value = 0; break;
     case R_CTX_STATUS: value = st->status_now; break;
@@ -2615,10 +2639,7 @@ void trl_model_phase_restart(int xing, int phase) {
   note_event(CN_WDOG_TRIP, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
   st->live[CN_WDOG_LAST] = WDOG_ID_PHASE;
   note_event(CN_WDOG_LAST, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
-  /* two copies against the third for one cycle: one voter mismatch */
-  st->live[CN_VOTER] = sat_add(st->live[CN_VOTER], 1);
-  note_event(CN_VOTER, t, t + CYCLES_PER_XING);
-  sticky_event(CN_ERR_VOTER, t, t + CYCLES_PER_XING);
+  voter_mismatch(t);  /* two copies against the third for one cycle */
   /* rows of a busy clear meet the unlocked cycles: its flags and words open to step 1 */
   if (clear_busy()) add_window(W_RESTART, k, st->eng.bank)->end = k + 3;
   /* no step from the forced cycle's edge to the relocking strobe's */
@@ -2628,11 +2649,6 @@ void trl_model_phase_restart(int xing, int phase) {
   if (phase == 0 && model.fc[k % RING].tag == k) model.fc[k % RING].code = -1;
   model.cut_tag[k % RING] = k;
   model.cut_phase[k % RING] = phase;
-  int before = k - 1 - TRAIN_COUNT_LAG;  /* allocated in crossing k - 1, maybe counted already */
-  if (model.finalized >= k - 1 && before >= 0 && model.result[before % RING].tag == before &&
-      model.result[before % RING].train) {
-    model.train_drop_open = 1;
-  }
   /* a pending write commits on the next cycle, as before a lock */
   for (size_t i = 0; i < model.wlog_n; i++) {
     if (model.wlog[i].in_force > k) model.wlog[i].in_force = k;
@@ -2712,19 +2728,6 @@ static int cnt_open_at(int id, int x) {
   return s->lo >= 0 && s->lo <= 10 * x + 9 && s->hi > 10 * x;
 }
 
-/* TRAIN_DROP_CNT read in crossing x: the open frame of a training watchdog trip is counted
- * (or not) around crossing open + TRAIN_COUNT_LAG, until a clear in force after that. */
-static int train_count_open(int x) {
-  int counted = model.train_open + TRAIN_COUNT_LAG;
-  if (model.train_open < 0 || x < counted - 1) return 0;
-  for (size_t i = model.wlog_n; i-- > 0;) {
-    const write_t *w = &model.wlog[i];
-    if (w->in_force <= counted) break;
-    if (w->reg.id == R_TRAIN_DROP_CNT && w->in_force < x) return 0;
-  }
-  return 1;
-}
-
 unsigned int trl_model_read_care(int xing, int phase, int addr) {
   ensure_ready();
   if (!model.locked) return 0xFFFFFFFFu;
@@ -2775,9 +2778,6 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       break;
     case R_VOTER_MISMATCH_CNT:
       if (event_in(CN_VOTER, lo, hi)) care = 0;
-      break;
-    case R_TRAIN_DROP_CNT:
-      if (model.train_drop_open || train_count_open(x)) care = 0;
       break;
     case R_WDOG_LAST:
       if (event_in(CN_WDOG_LAST, lo, hi)) care = 0;

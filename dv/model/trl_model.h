@@ -232,8 +232,8 @@ int trl_model_last_swap(int *module);
  * LOADING behave as usual; any other value does not progress (no check, SWAP, copy, abort on an
  * uncorrectable word or POISON_SWAPPED record) and waits for its watchdog: CHECKING 4 steps,
  * ARMED ORBIT_LEN + 16, SWAP..RETURN and 7 24, i.e. trips at the step where that many steps have
- * seen it. Commands still act on it (ABORT, QUARANTINE of the target). Not predicted: the one
- * cycle of voter mismatch the write makes (VOTER_MISMATCH_CNT + 1, ERR_STATUS.VOTER); RESULT
+ * seen it. Commands still act on it (ABORT, QUARANTINE of the target). A state other than the
+ * present one is a cycle of voter mismatch (trl_model_voter_mismatch). Not predicted: RESULT
  * after a SWAP..RETURN trip (the table names WATCHDOG only for CHECKING and ARMED). */
 void trl_model_commit_force(int xing, int phase, int state);
 
@@ -245,22 +245,28 @@ void trl_model_commit_force(int xing, int phase, int state);
  * write commits at once), banks, module state, commit and clear FSMs (no step from the forced
  * cycle's edge to the relocking strobe's; their step counts hold), counters and status,
  * packer D and s. The trip: WDOG_LAST 4, WDOG_TRIP_CNT + 1, ERR_STATUS.WDOG, ERR_CODE WATCHDOG
- * at 0x02D4 if 0; the forced copies: VOTER_MISMATCH_CNT + 1, ERR_STATUS.VOTER. A strobe on the
+ * at 0x02D4 if 0; the forced copies: a cycle of voter mismatch. A strobe on the
  * forced cycle is ignored and crossing xing's beats from phase on are not seen (no count); an
  * off-phase strobe must not be given on that cycle. Left open: CTX_STATUS clear flags and the
- * words of a bank whose clear is busy at the force, to step 1 of the new lock; TRAIN_DROP_CNT
- * until its next clear when a training frame was allocated in the forced crossing or the one
- * before (counted here; status is read at crossing resolution). */
+ * words of a bank whose clear is busy at the force, to step 1 of the new lock. TRAIN_DROP_CNT
+ * counts the training frames allocated before the forced cycle, as D and s. */
 void trl_model_phase_restart(int xing, int phase);
 /* Test access: two copies of u_fc.u_train_left written to left during cycle (xing, phase), phase
  * 2..9 (the training decision of crossing xing is taken by then): training goes on from aligned
  * crossing xing + 1 with left crossings (0 ends it). The training watchdog (id 3) allows TRAIN_LEN
- * + 1 crossings per window (TRAIN_LEN as at the window's start); at the trip, crossing j, training
- * is off from frame j, ERR_CODE WATCHDOG at 0x02D4, ERR_STATUS.WDOG, WDOG_TRIP_CNT + 1, WDOG_LAST
- * 3 (reads open two crossings either side). Frame j - 1 trains in the model; the spec leaves it
- * open, and its TRAIN_DROP_CNT count with it (read_care) until a clear. Not predicted: the voter
- * mismatch of the write (VOTER_MISMATCH_CNT, ERR_STATUS.VOTER). */
+ * + 1 crossings per window (TRAIN_LEN as at the window's start, a later write acts from the next
+ * LINK_RESET): frames k .. k + TRAIN_LEN train and TRAIN_DROP_CNT counts each; at the trip, crossing
+ * k + TRAIN_LEN + 1, ERR_CODE WATCHDOG at 0x02D4, ERR_STATUS.WDOG, WDOG_TRIP_CNT + 1, WDOG_LAST 3
+ * (reads open two crossings either side). A value other than the model's crossings left is a
+ * cycle of voter mismatch (trl_model_voter_mismatch). */
 void trl_model_train_force(int xing, int phase, int left);
+
+/* Copies of a triplicated register differ on cycle (xing, phase): a single-copy upset given
+ * right after that cycle is driven. VOTER_MISMATCH_CNT counts one per such cycle, whichever
+ * units; a cycle given twice counts once (the last 8 cycles are remembered). ERR_STATUS.VOTER
+ * with it; reads of the count and the bit are open up to two crossings after. Only after the
+ * lock. */
+void trl_model_voter_mismatch(int xing, int phase);
 
 #ifdef __cplusplus
 }

@@ -926,6 +926,8 @@ static void test_registers(void) {
 #define A_ALIGN_DELAY(m) (0x0100 + 4 * (m))
 #define A_CORR_CNT(b) (0x0240 + 4 * (b))
 #define A_UNCORR_CNT(b) (0x0280 + 4 * (b))
+#define A_TRAIN_DROP_CNT 0x02C8
+#define A_VOTER_MISMATCH_CNT 0x02CC
 #define A_WDOG_TRIP_CNT 0x02D0
 #define A_WDOG_LAST 0x02D4
 #define A_CTX_WIN(b, w) (0x4000 + 0x400 * (b) + 4 * (w))
@@ -1738,6 +1740,8 @@ static void test_ctx_force(void) {
   v = rd(125, 5, A_CTX_STATUS);
   check(st_state(v) == S_LOADING && st_result(v) == 0x13 && rd(125, 6, A_WDOG_TRIP_CNT) == 4,
         "ABORT leaves the forced state: ABORT_CMD, no watchdog");
+  check(rd(125, 7, A_VOTER_MISMATCH_CNT) == 5 && ((rd(125, 8, A_ERR_STATUS) >> 3) & 1u),
+        "five forced states: five voter mismatch cycles, ERR_STATUS.VOTER");
 }
 
 /* Training counter forced by backdoor (Test access): the watchdog ends the window after
@@ -1785,12 +1789,14 @@ static void test_train_watchdog(void) {
         "training watchdog: trip crossing open for the counts, ERR_CODE and ERR_STATUS.WDOG");
   unsigned v = tw_rd(21, 4, 0x0018);
   check(tw_rd(21, 0, 0x02D4) == 3 && tw_rd(21, 1, 0x02D0) == 1 &&
-            tw_rd(21, 2, 0x001C) == (0x20u | (0x02D4u << 16)) && v == (1u << 6) &&
+            tw_rd(21, 2, 0x001C) == (0x20u | (0x02D4u << 16)) && v == ((1u << 6) | (1u << 3)) &&
             trl_model_alarm(21) && tw_care(21, 0, 0x02D4) == 0xFFFFFFFFu &&
             tw_care(21, 2, 0x001C) == 0xFFFFFFFFu,
-        "training watchdog: WDOG_LAST 3, WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4, ERR_STATUS.WDOG");
-  check(tw_rd(25, 0, 0x02C8) == 5 && tw_care(25, 0, 0x02C8) == 0,
-        "training watchdog: TRAIN_DROP_CNT open for the frame before the trip");
+        "training watchdog: WDOG_LAST 3, WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4, ERR_STATUS.WDOG and VOTER");
+  check(tw_rd(21, 5, 0x02CC) == 1 && tw_care(21, 5, 0x02CC) == 0xFFFFFFFFu,
+        "training counter forced: one voter mismatch cycle");
+  check(tw_rd(25, 0, 0x02C8) == 5 && tw_care(25, 0, 0x02C8) == 0xFFFFFFFFu,
+        "training watchdog: TRAIN_DROP_CNT counts the TRAIN_LEN + 1 frames, exact");
   check(trl_model_reg_write(25, 3, 0x02C8, 0) == 0 && tw_rd(27, 0, 0x02C8) == 0 &&
             tw_care(27, 0, 0x02C8) == 0xFFFFFFFFu,
         "training watchdog: TRAIN_DROP_CNT exact after its clear");
@@ -1798,6 +1804,85 @@ static void test_train_watchdog(void) {
         "unforced window: TRAIN_LEN frames; counter forced to 0 ends the window");
   check(tw_rd(60, 0, 0x02D0) == 1 && tw_rd(60, 1, 0x02C8) == 6 && tw_care(60, 1, 0x02C8) == 0xFFFFFFFFu,
         "no trip without a force; TRAIN_DROP_CNT counts both later windows");
+  check(tw_rd(60, 2, 0x02CC) == 2, "training counter forced to 0: a voter mismatch as well");
+}
+
+/* TRAIN_LEN written inside a window (Fast commands, LINK_RESET; Watchdogs, id 3): the window's
+ * start sets its length and its watchdog bound. TRAIN_LEN 8, LINK_RESET at 10, TRAIN_LEN 2 in
+ * force from 12; LINK_RESET at 30; TRAIN_LEN 3, LINK_RESET at 40, TRAIN_LEN 12 in force from 41
+ * and the counter forced to 200 at (41, 3). */
+static int tl_x;
+static void tl_to(int x) {
+  while (tl_x < x) {
+    tl_x++;
+    trl_model_fc(tl_x, (tl_x == 10 || tl_x == 30 || tl_x == 40) ? 0x55 : 0xA5);
+    drive_all(tl_x, 4, NULL);
+    if (tl_x == 12) trl_model_reg_write(12, 4, 0x0014, 2);
+    if (tl_x == 35) trl_model_reg_write(35, 2, 0x0014, 3);
+    if (tl_x == 41) {
+      trl_model_reg_write(41, 2, 0x0014, 12);
+      trl_model_train_force(41, 3, 200);
+    }
+  }
+}
+
+static unsigned tl_rd(int x, int p, int addr) {
+  unsigned v = 0;
+  tl_to(x);
+  trl_model_reg_read(x, p, addr, &v);
+  return v;
+}
+
+static int tl_trains(int from, int to) {
+  unsigned words[MAX_WORDS];
+  int bits = 0;
+  tl_to(to + 6);
+  for (int k = from; k <= to; k++) bits |= trl_model_frame(k, words) << (k - from);
+  return bits;
+}
+
+static void test_train_len_write(void) {
+  trl_model_reset(4);
+  tl_x = -1;
+  trl_model_reg_write(-1, 0, 0x0014, 8);
+  check(tl_trains(9, 19) == 0x1FE && tl_rd(26, 0, 0x02D0) == 0,
+        "TRAIN_LEN 8 lowered to 2 inside the window: 8 frames, no watchdog trip");
+  check(tl_trains(29, 33) == 0x06, "the next LINK_RESET takes the written TRAIN_LEN 2");
+  check(tl_trains(39, 46) == 0x1E,
+        "TRAIN_LEN 3 raised to 12 inside a forced window: the bound of the start, frames 40..43");
+  unsigned care = 0;
+  unsigned v = tl_rd(52, 0, 0x02D0);
+  trl_model_reg_read(52, 1, 0x02D4, &care);
+  check(v == 1 && care == 3, "the forced window's trip: WDOG_TRIP_CNT 1, WDOG_LAST 3");
+  v = tl_rd(52, 2, 0x02C8);
+  tl_to(54);
+  check(v == 14 && trl_model_read_care(52, 2, 0x02C8) == 0xFFFFFFFFu,
+        "TRAIN_DROP_CNT 8 + 2 + 4, exact");
+}
+
+/* Copies differing (Registers, VOTER_MISMATCH_CNT): one count per cycle, whichever units. */
+static void test_voter_count(void) {
+  unsigned v;
+  unsigned status;
+  trl_model_reset(4);
+  tl_x = -1;
+  tl_to(4);
+  tl_to(5);
+  trl_model_voter_mismatch(5, 3);
+  trl_model_voter_mismatch(5, 3);
+  trl_model_voter_mismatch(5, 4);
+  tl_to(6);
+  trl_model_voter_mismatch(6, 1);
+  tl_to(8);
+  check(trl_model_read_care(6, 2, 0x02CC) == 0 && (trl_model_read_care(6, 3, 0x0018) & 0x8u) == 0,
+        "voter mismatches: count and ERR_STATUS.VOTER open in the next crossing");
+  v = tl_rd(9, 0, 0x02CC);
+  trl_model_reg_read(9, 1, 0x0018, &status);
+  tl_to(11);
+  check(v == 3 && status == 0x8u && trl_model_read_care(9, 0, 0x02CC) == 0xFFFFFFFFu,
+        "voter mismatches in cycles 53, 53, 54, 61: VOTER_MISMATCH_CNT 3, ERR_STATUS.VOTER");
+  trl_model_reg_write(11, 2, 0x02CC, 0);
+  check(tl_rd(13, 0, 0x02CC) == 0, "VOTER_MISMATCH_CNT cleared");
 }
 
 /* RETURN's staging zeroing held by a module clear: start and IDLE steps left open. */
@@ -1822,7 +1907,6 @@ static void test_ctx_held(void) {
 
 #define A_FC_STATUS 0x0020
 #define A_FRAME_ERR_CNT(m) (0x0200 + 4 * (m))
-#define A_VOTER_MISMATCH_CNT 0x02CC
 #define RESTART_XING 30
 
 /* Every latent 25 in every module: all four overloaded, two quanta a crossing, so D moves in
@@ -1954,6 +2038,22 @@ static void test_phase_restart(void) {
             (rd(1, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY &&
             (rd(2, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE,
         "phase restart on a command's step: the clear at step 0 of the new lock");
+
+  /* TRAIN_DROP_CNT at a restart: LINK_RESET at 20 (16 frames), phase forced in crossing 30;
+   * frames allocated before the force counted (20..24 by phase 6, 20..25 from phase 7 on) */
+  for (int phase = 6; phase <= 7; phase++) {
+    cx_reset();
+    cx_to(20);
+    trl_model_fc(20, 0x55);
+    cx_to(30);
+    trl_model_phase_restart(30, phase);
+    cx = -1;
+    unsigned v_drop = rd(8, 2, A_TRAIN_DROP_CNT);
+    check(v_drop == (phase > 6 ? 6u : 5u) && care_of(8, 2, A_TRAIN_DROP_CNT) == 0xFFFFFFFFu &&
+              trl_model_frame(0, words) == 0,
+          phase > 6 ? "phase restart on phase 7: TRAIN_DROP_CNT counts frames 20..25, exact"
+                    : "phase restart on phase 6: TRAIN_DROP_CNT counts frames 20..24, exact");
+  }
 }
 
 int main(void) {
@@ -1983,6 +2083,8 @@ int main(void) {
   test_ctx_held();
   test_phase_restart();
   test_train_watchdog();
+  test_train_len_write();
+  test_voter_count();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

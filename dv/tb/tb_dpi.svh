@@ -118,3 +118,7 @@ import "DPI-C" function void trl_model_train_force(
   input int phase,
   input int left
 );
+import "DPI-C" function void trl_model_voter_mismatch(
+  input int xing,
+  input int phase
+);
