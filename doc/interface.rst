@@ -140,9 +140,9 @@ kept                    configuration; a pending register write (commits on the 
                         step while unlocked, step 0 of the new lock is the next); counters and
                         status; packer deficits D and start s, as updated by every frame whose
                         allocation (phase 6 of crossing t + 5) came before the forced value
-TRAIN_DROP_CNT          counts a training frame in flight if its allocation came before the
-                        forced value, as for D and s; a frame dropped before its allocation is not
-                        counted
+TRAIN_DROP_CNT          counts the training frame being sent at the forced value (whose crossing
+                        t + 6 has begun) and those before it, none of the frames in flight behind
+                        it
 ======================  ========================================================================
 
 Outputs until the bound: the lane frame being sent is cut; ``lane_data_o`` and ``lane_sof_o`` are
@@ -603,8 +603,8 @@ Lane frame
 The frame is the packets in module order 0..N-1, concatenated from frame bit 0, zero-filled to
 C bits. Frame word w is frame bits 16 w .. 16 w + 15, frame bit 16 w in word bit 15. In crossing
 t + 6, lane l carries word p L + l on phase p. A training frame carries TRAIN_WORD (0xC35A) in
-every word and its packets are dropped (TRAIN_DROP_CNT counts one per training frame, at its
-allocation on phase 6 of crossing t + 5).
+every word and its packets are dropped (TRAIN_DROP_CNT counts one per training frame, as its
+crossing t + 6 begins).
 
 Registers
 =========

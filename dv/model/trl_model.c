@@ -707,6 +707,7 @@ typedef struct {
 typedef struct {
   int tag;
   int train;
+  int dropped;  /* allocated, then dropped by a phase restart before its crossing t + 6 */
   int bc;
   unsigned words[MAX_LINK_WORDS];
   int latents[MAX_MODULES][NUM_LATENTS];
@@ -2171,6 +2172,7 @@ static void process_one(int k) {
     res->info[m].poison = f->poison[bank];
   }
   res->tag = k;
+  res->dropped = 0;
   res->bc = s->bc;
   res->train = pack_crossing(b, &model.pack, resync, train, s->bc, desc, res->words, res->grants);
   memcpy(res->deficit, model.pack.deficit, sizeof(res->deficit));
@@ -2226,8 +2228,9 @@ static void finalize_one(int c) {
     }
   }
   int t = c - TRAIN_COUNT_LAG;
-  if (t >= 0 && model.result[t % RING].tag == t && model.result[t % RING].train) {
-    /* counted at its allocation: a frame dropped by a phase restart before it is never processed */
+  if (t >= 0 && model.result[t % RING].tag == t && model.result[t % RING].train &&
+      !model.result[t % RING].dropped) {
+    /* as its crossing t + 6 begins: frames in flight behind the one sent at a restart are not */
     model.train_drop_cnt = sat_add(model.train_drop_cnt, 1);
   }
   while (model.fin_next < model.wlog_n && model.wlog[model.fin_next].in_force <= c) {
@@ -2632,6 +2635,7 @@ void trl_model_phase_restart(int xing, int phase) {
             model.processed);
   }
   process_upto(last_kept);
+  if (last_kept > k - 6) model.result[last_kept % RING].dropped = 1;  /* D and s kept, not sent */
   store_to(t - 1, 1);
   /* the phase watchdog, id 4 */
   async_error(ERR_WATCHDOG, ADDR_WDOG_LAST, t, CYCLES_PER_XING);

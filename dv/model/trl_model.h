@@ -249,7 +249,8 @@ void trl_model_commit_force(int xing, int phase, int state);
  * forced cycle is ignored and crossing xing's beats from phase on are not seen (no count); an
  * off-phase strobe must not be given on that cycle. Left open: CTX_STATUS clear flags and the
  * words of a bank whose clear is busy at the force, to step 1 of the new lock. TRAIN_DROP_CNT
- * counts the training frames allocated before the forced cycle, as D and s. */
+ * counts the training frames whose crossing t + 6 began by the forced cycle (the frame being
+ * sent, cut, and those before), not a frame allocated after the last of those. */
 void trl_model_phase_restart(int xing, int phase);
 /* Test access: two copies of u_fc.u_train_left written to left during cycle (xing, phase), phase
  * 2..9 (the training decision of crossing xing is taken by then): training goes on from aligned

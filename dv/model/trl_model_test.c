@@ -2039,9 +2039,11 @@ static void test_phase_restart(void) {
             (rd(2, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE,
         "phase restart on a command's step: the clear at step 0 of the new lock");
 
-  /* TRAIN_DROP_CNT at a restart: LINK_RESET at 20 (16 frames), phase forced in crossing 30;
-   * frames allocated before the force counted (20..24 by phase 6, 20..25 from phase 7 on) */
-  for (int phase = 6; phase <= 7; phase++) {
+  /* TRAIN_DROP_CNT at a restart: LINK_RESET at 20 (16 frames), phase forced in crossing 30:
+   * frames 20..24 counted (24 being sent), 25 not though allocated on (30, 6) */
+  const int restart_phases[3] = {0, 6, 7};
+  for (int i = 0; i < 3; i++) {
+    int phase = restart_phases[i];
     cx_reset();
     cx_to(20);
     trl_model_fc(20, 0x55);
@@ -2049,10 +2051,11 @@ static void test_phase_restart(void) {
     trl_model_phase_restart(30, phase);
     cx = -1;
     unsigned v_drop = rd(8, 2, A_TRAIN_DROP_CNT);
-    check(v_drop == (phase > 6 ? 6u : 5u) && care_of(8, 2, A_TRAIN_DROP_CNT) == 0xFFFFFFFFu &&
+    check(v_drop == 5u && care_of(8, 2, A_TRAIN_DROP_CNT) == 0xFFFFFFFFu &&
               trl_model_frame(0, words) == 0,
-          phase > 6 ? "phase restart on phase 7: TRAIN_DROP_CNT counts frames 20..25, exact"
-                    : "phase restart on phase 6: TRAIN_DROP_CNT counts frames 20..24, exact");
+          i == 0   ? "phase restart on phase 0: TRAIN_DROP_CNT counts frames 20..24, exact"
+          : i == 1 ? "phase restart on phase 6: TRAIN_DROP_CNT counts frames 20..24, exact"
+                   : "phase restart on phase 7: TRAIN_DROP_CNT counts frames 20..24, exact");
   }
 }
 
