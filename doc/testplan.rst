@@ -206,11 +206,24 @@ fc             both   ORBIT_LEN 24: BCR on the last crossing of an orbit gives o
                       strobes; FC_CODE_ERR_CNT, FC_PHASE_ERR_CNT, TRAIN_DROP_CNT against the
                       driven counts
 train_wdog     small  LINK_RESET with TRAIN_LEN 16, the training counter forced to 255 in the
-                      window (model told: ``trl_model_train_force``): TRAIN_LEN training
-                      frames, the next open (the watchdog's crossing), then none; WDOG_LAST 3,
-                      WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4, ERR_STATUS.WDOG against the
-                      model; the forced copies' voter mismatch and the open frame's
-                      TRAIN_DROP_CNT count checked and cleared before the end-of-test sweep
+                      window (model told: ``trl_model_train_force``): TRAIN_LEN + 1 training
+                      frames, then none; WDOG_LAST 3, WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4,
+                      ERR_STATUS WDOG and VOTER, VOTER_MISMATCH_CNT 1 (the forced copies),
+                      TRAIN_DROP_CNT 17, against the model and the specification
+train_len      small  TRAIN_LEN written inside a window: 8 lowered to 2 (8 training frames, no
+                      trip), the next window 2, 2 raised to 10 (2 frames), 3 raised to 12 with
+                      the counter forced (4 frames, the trip); training frames counted, the
+                      watchdog registers, VOTER_MISMATCH_CNT and TRAIN_DROP_CNT against the model
+                      and the specification
+train_restart  small  a phase restart on each phase 0..9 in crossing 8 of a 16-crossing window
+                      (``phase_restart`` steps): TRAIN_DROP_CNT counts the frame being sent and
+                      the two before it, 3 on every phase (not the frame allocated on phase 6),
+                      against the model and the specification, then cleared
+voter_cycles   small  two single-copy flips in two of eight units (register file, I2C target,
+                      trl_health, trl_ctx, trl_fc, trl_pack, trl_mac, trl_fmt), 0..4 cycles
+                      apart, every ordered pair (model told: ``trl_model_voter_mismatch``):
+                      VOTER_MISMATCH_CNT one up for flips in one cycle, two otherwise, read three
+                      crossings later; per distance, the pairs counted as the specification
 missing        both   30 % and 50 % of arrivals with missing beats; FRAME_ERR_CNT against the
                       driven count, RC clear; beats stored as zero (frames)
 reset          both   four resets under traffic on random phases, one with a register request
@@ -370,8 +383,8 @@ ctx_wdog            small  review finding 8: 300 crossings in LOADING, then the 
 ctx_wdog_force      small  review finding 8: two copies of ``u_commit.u_state`` forced to
                            CHECKING in LOADING (model told: ``trl_model_commit_force``): LOADING
                            within 4 crossings, RESULT WATCHDOG, WDOG_LAST 1, WDOG_TRIP_CNT 1,
-                           ERR_CODE 0x20 at 0x02D4; the write's voter-mismatch cycle checked by
-                           the test (the model does not predict it), then cleared
+                           ERR_CODE 0x20 at 0x02D4; the write's voter-mismatch cycle
+                           (VOTER_MISMATCH_CNT 1, ERR_STATUS.VOTER) against the model too
 ctx_stage_keep      both   second review case 4: after a commit, STAGE 5 (mod N): staging reads
                            0; COMMIT without writing, and with the old image's CRC: CHECK_CRC
 ctx_abort_armed     both   second review case 5: ABORT on (j-1, 3), (j-1, 9), (j, 0), (j, 5),
@@ -406,7 +419,8 @@ ctx_cov_wdog        small  two copies of ``u_clear.u_state`` forced to no state 
                            the Watchdogs table; the model has no call for it);
                            ``u_commit.u_state`` forced to SWAP, COPY, RETURN (IDLE after 24,
                            target quarantined) and ARMED (LOADING after ORBIT_LEN + 16, RESULT
-                           WATCHDOG); then a commit
+                           WATCHDOG), each force one VOTER_MISMATCH_CNT count against the model;
+                           then a commit
 cover_walk          small  commit FSM walked through every state by commands (some refused,
                            staging by backdoor), target quarantined after half the SWAPs, module
                            clears in CHECKING and later states, quarantine profiles (none, some,

@@ -18,20 +18,16 @@ endfunction
 
 // LINK_RESET with the reset TRAIN_LEN (16); in the middle of its window the counter is forced to
 // 255 crossings left, and the model told (trl_model_train_force). The watchdog allows TRAIN_LEN + 1
-// crossings of training, then training is off: frames k .. k + 15 are training, frame k + 16 is
-// open (the watchdog's extra crossing), from k + 17 on every frame equals the model. WDOG_LAST,
-// WDOG_TRIP_CNT, ERR_CODE and ERR_STATUS.WDOG against the model and the specification; the forced
-// copies' voter mismatch (ERR_STATUS.VOTER, VOTER_MISMATCH_CNT) and the open frame's
-// TRAIN_DROP_CNT count are checked here and cleared, so the end-of-test sweep compares the rest.
+// crossings of training, then training is off: frames k .. k + 16 train (Watchdogs, id 3), every
+// frame against the model. WDOG_LAST, WDOG_TRIP_CNT, ERR_CODE, ERR_STATUS (WDOG, and VOTER for the
+// two forced copies), VOTER_MISMATCH_CNT and TRAIN_DROP_CNT against the model and the
+// specification.
 task automatic test_train_wdog();
   /*verilator no_inline_task*/
   int train_len;
   int k;
-  int open_t;
+  int seen;
   int unsigned v;
-  int unsigned model_v;
-  bit open_train;
-  string open_kind;
   train_len = TRAIN_LEN_RESET;  // reset value of TRAIN_LEN (Registers)
   set_traffic(TR_MIX, 0.4, 0.0);
   set_fc_rates(0.0, 0.0, 0.0, 0.0);
@@ -39,8 +35,7 @@ task automatic test_train_wdog();
   run_xings(10);
   k = xing + 3;
   fc_sched[k] = FC_LINK_RESET;
-  open_t = k + train_len;
-  frame_open[open_t] = 0;
+  seen = n_train_seen;
   run_to(k + train_len / 2, 3);
   tick();
   train_force_left(TRAIN_FORCE_LEFT);
@@ -48,11 +43,10 @@ task automatic test_train_wdog();
   $display("INFO train_wdog: LINK_RESET on %0d, TRAIN_LEN %0d, training counter forced to %0d on (%0d, 3)",
            k, train_len, TRAIN_FORCE_LEFT, k + train_len / 2);
   run_xings(train_len + int'(LATENCY_XINGS) + 8);
-  open_train = frame_open[open_t] != 0;
-  if (open_train) open_kind = "training";
-  else open_kind = "not training";
-  $display("FIGURE train_wdog: frame of aligned %0d (the watchdog's crossing) %s; frames of %0d..%0d training and from %0d on against the model",
-           open_t, open_kind, k, open_t - 1, open_t + 1);
+  seen = n_train_seen - seen;
+  $display("FIGURE train_wdog: %0d training frames from aligned %0d (TRAIN_LEN + 1 = %0d), every frame against the model",
+           seen, k, train_len + 1);
+  if (seen != train_len + 1) fail($sformatf("train_wdog: %0d training frames, TRAIN_LEN + 1", seen));
   reg_read(REG_WDOG_LAST, v, 0);
   if (v != SPEC_WDOG_TRAINING) fail($sformatf("train_wdog: WDOG_LAST %0d, the training watchdog is 3", v));
   reg_read(REG_WDOG_TRIP_CNT, v, 0);
@@ -60,21 +54,13 @@ task automatic test_train_wdog();
   reg_read(REG_ERR_CODE, v, 0);
   if (v != {16'(SPEC_WDOG_LAST_ADDR), 8'h00, 8'(SPEC_ERR_WATCHDOG)})
     fail($sformatf("train_wdog: ERR_CODE %08h, expected WATCHDOG at 02D4", v));
-  // two copies forced against the third: a voter mismatch as well (Registers, VOTER_MISMATCH_CNT)
-  reg_read_unchecked(REG_ERR_STATUS, v, model_v);
-  if (!v[ERRS_WDOG] || !v[ERRS_VOTER] || (v & ~(32'h1 << ERRS_VOTER)) != model_v)
-    fail($sformatf("train_wdog: ERR_STATUS %02h, the model without the forced copies %02h", v, model_v));
-  reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
-  if (v <= model_v)
-    fail($sformatf("train_wdog: VOTER_MISMATCH_CNT %0d after two forced copies, the model %0d", v, model_v));
-  // the model trains the open frame; the count is open with it (read_care)
-  reg_read_unchecked(REG_TRAIN_DROP_CNT, v, model_v);
-  if (v != model_v - (open_train ? 0 : 1))
-    fail($sformatf("train_wdog: TRAIN_DROP_CNT %0d, the model %0d with the open frame %s", v,
-                   model_v, open_kind));
-  reg_write(REG_TRAIN_DROP_CNT, 0, 0);
-  reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
-  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
+  // two copies forced against the third: one voter mismatch cycle (Registers, Test access)
+  reg_read(REG_ERR_STATUS, v, 0);
+  if (!v[ERRS_WDOG] || !v[ERRS_VOTER]) fail($sformatf("train_wdog: ERR_STATUS %02h without WDOG and VOTER", v));
+  reg_read(REG_VOTER_MISMATCH_CNT, v, 0);
+  if (v != 1) fail($sformatf("train_wdog: VOTER_MISMATCH_CNT %0d after two forced copies", v));
+  reg_read(REG_TRAIN_DROP_CNT, v, 0);
+  if (v != train_len + 1) fail($sformatf("train_wdog: TRAIN_DROP_CNT %0d, TRAIN_LEN + 1", v));
   run_xings(20);
 endtask
 

@@ -1599,13 +1599,12 @@ endtask
 // Forced stuck state: two copies of u_commit.u_state written to CHECKING in LOADING (Test
 // access), before any check ran; the model is told the cycle (trl_model_commit_force). CHECKING
 // bound 4 crossings: LOADING, RESULT WATCHDOG, WDOG_LAST 1, one count, ERR_CODE 0x20 at 0x02D4,
-// against the specification and the model. The write is one voter-mismatch cycle, which the
-// model does not predict: checked here, then cleared. A commit goes through afterwards.
+// against the specification and the model. The write is one voter-mismatch cycle (Test access):
+// VOTER_MISMATCH_CNT 1 and ERR_STATUS.VOTER, against both too. A commit goes through afterwards.
 task automatic test_ctx_wdog_force();
   /*verilator no_inline_task*/
   int unsigned img[CTX_IMAGE_WORDS];
   int unsigned v;
-  int unsigned model_v;
   int m;
   int k;
   int j;
@@ -1648,14 +1647,10 @@ task automatic test_ctx_wdog_force();
   if (v != 1) fail($sformatf("WDOG_TRIP_CNT %0d", v));
   reg_read(REG_ERR_CODE, v, 0);
   if (v != {REG_WDOG_LAST, 8'h00, 8'(ERR_WATCHDOG)}) fail($sformatf("ERR_CODE %08h", v));
-  reg_read_unchecked(REG_ERR_STATUS, v, model_v);
+  reg_read(REG_ERR_STATUS, v, 0);
   if (!v[ERRS_WDOG] || !v[ERRS_VOTER]) fail($sformatf("ERR_STATUS %02h without WDOG and VOTER", v));
-  if ((v & ~(32'h1 << ERRS_VOTER)) != model_v)
-    fail($sformatf("ERR_STATUS %02h, the model %02h besides VOTER", v, model_v));
-  reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
-  if (v < 1) fail($sformatf("VOTER_MISMATCH_CNT %0d after writing two copies", v));
-  reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
-  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
+  reg_read(REG_VOTER_MISMATCH_CNT, v, 0);
+  if (v != 1) fail($sformatf("VOTER_MISMATCH_CNT %0d after writing two copies once", v));
   commit_at(m, commit_xing_for(1), k, j);
   commit_finish(m, k, j, CTX_RESULT_COMMITTED, "ctx_wdog_force commit after the trip");
 endtask

@@ -519,10 +519,9 @@ task automatic test_ctx_cov_wdog();
     if (v != SPEC_WDOG_COMMIT) fail($sformatf("WDOG_LAST %0d", v));
     reg_read(REG_ERR_CODE, v, 0);
     if (v != {16'(SPEC_WDOG_LAST_ADDR), 8'h00, 8'(SPEC_ERR_WATCHDOG)}) fail($sformatf("ERR_CODE %08h", v));
-    reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
-    if (v < 1) fail($sformatf("VOTER_MISMATCH_CNT %0d after writing two copies", v));
+    reg_read(REG_VOTER_MISMATCH_CNT, v, 0);  // one voter-mismatch cycle (Test access)
+    if (v != 1) fail($sformatf("VOTER_MISMATCH_CNT %0d after writing two copies once", v));
     reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
-    reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
   end
   cov_off_to = xing + 1;
   ctx_cmd(CTX_OP_ABORT, 0, 0);

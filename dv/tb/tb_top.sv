@@ -1168,6 +1168,9 @@ module tb_top;
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
 `endif
   `include "tb_tests_cover.svh"
+`ifndef TB_FC_NETLIST
+  `include "tb_tests_train_voter.svh"  // forces trl_fc's phase and training counter copies
+`endif
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -1216,6 +1219,9 @@ module tb_top;
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
+`ifndef TB_FC_NETLIST
+    else if (train_voter_test_known(test_name)) run_train_voter_test(test_name);  // in tb_tests_train_voter.svh
+`endif
     else run_test(test_name);
   end
 endmodule
