@@ -804,7 +804,12 @@ module tb_top;
            (flush || cycle >= read_cmp_q[0].req_cycle + longint'(READ_CARE_DELAY))) begin
       op = read_cmp_q.pop_front();
       care = trl_model_read_care(op.req_xing, op.req_phase, op.addr);
-      if (care != 32'hFFFF_FFFF) n_read_masked++;
+      if (care != 32'hFFFF_FFFF) begin
+        n_read_masked++;
+        if (trace_reg)
+          $display("TRACE read %04h (%0d, %0d) compared on care %08h", op.addr, op.req_xing,
+                   op.req_phase, care);
+      end
       if (((op.rsp_rdata ^ op.model_rdata) & care) != 0) begin
         fail($sformatf(
              "register read %04h requested (%0d, %0d): expected %08h (care %08h), seen %08h",
