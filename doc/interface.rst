@@ -652,8 +652,8 @@ any triplicated register differ: one per single-copy upset (the voter rewrites t
 next edge) and per two-copy write (Test access); upsets in one cycle count once, upsets in
 different cycles once each, whichever units they are in. An address not in the table, or marked
 *(not yet built)*, is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and
-records ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above are
-reserved. When several refusals apply, the lowest code is given.
+records ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above
+are reserved. When several refusals apply, the lowest code is given.
 
 Refusals
 --------
