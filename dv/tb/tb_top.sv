@@ -804,7 +804,12 @@ module tb_top;
            (flush || cycle >= read_cmp_q[0].req_cycle + longint'(READ_CARE_DELAY))) begin
       op = read_cmp_q.pop_front();
       care = trl_model_read_care(op.req_xing, op.req_phase, op.addr);
-      if (care != 32'hFFFF_FFFF) n_read_masked++;
+      if (care != 32'hFFFF_FFFF) begin
+        n_read_masked++;
+        if (trace_reg)
+          $display("TRACE read %04h (%0d, %0d) compared on care %08h", op.addr, op.req_xing,
+                   op.req_phase, care);
+      end
       if (((op.rsp_rdata ^ op.model_rdata) & care) != 0) begin
         fail($sformatf(
              "register read %04h requested (%0d, %0d): expected %08h (care %08h), seen %08h",
@@ -1168,6 +1173,9 @@ module tb_top;
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
 `endif
   `include "tb_tests_cover.svh"
+`ifndef TB_FC_NETLIST
+  `include "tb_tests_train_voter.svh"  // forces trl_fc's phase and training counter copies
+`endif
 
   initial begin
     if (!$test$plusargs("ASSERT_FROM_START")) $assertoff;
@@ -1216,6 +1224,9 @@ module tb_top;
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
+`ifndef TB_FC_NETLIST
+    else if (train_voter_test_known(test_name)) run_train_voter_test(test_name);  // in tb_tests_train_voter.svh
+`endif
     else run_test(test_name);
   end
 endmodule
