@@ -633,6 +633,37 @@ module tb_i2c;
     settle("after the watchdog");
   endtask
 
+  // A data byte cut by STOP or repeated START after 1..6 of its bits (the condition's own clock
+  // is one bit more, so the byte stays short), after 1..3 whole bytes of the word: a partial word
+  // at the word's address, no request, the pointer left at the word (Slow control).
+  task automatic test_broken();
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    bit ack;
+    int p;
+    for (int n = 1; n <= 3; n++) begin
+      p = 4 * rnd(60);
+      random_data(data, n + 1);
+      u_ctrl.address_ptr(p);
+      for (int i = 0; i < n; i++) begin
+        u_ctrl.send_byte(data[i], ack);
+        if (!ack) fail($sformatf("byte %0d of the word at %04h not ACKed", i, p));
+      end
+      u_ctrl.send_bits(data[n], 1 + rnd(6));
+      bfm_ptr = p;
+      exp_err_q.push_back('{(n == 2) ? int'(ERR_PARTIAL_RSTART) : int'(ERR_PARTIAL_STOP), p, 1'b0});
+      n_partial++;
+      if (n == 2) begin
+        u_ctrl.rstart_cond();
+        read_txn(4, 1);
+      end else begin
+        u_ctrl.stop_cond();
+        read_txn(4);
+      end
+      settle($sformatf("byte cut after %0d whole bytes", n));
+    end
+  endtask
+
   task automatic test_random();
     /*verilator no_inline_task*/
     logic [7:0] data[$];
@@ -690,6 +721,7 @@ module tb_i2c;
     end
     if (test_name == "all" || test_name == "upset") test_upset();
     if (test_name == "all" || test_name == "watchdog") test_watchdog();
+    if (test_name == "all" || test_name == "broken") test_broken();
 
     // the responder's store equals the BFM's expectation
     foreach (exp_mem[a]) begin
