@@ -407,9 +407,191 @@ task automatic test_i2c_wdog();
   reg_read(ptr, v, 0);
 endtask
 
+// ---------------------------------------------------------------- target paths of the checker's covers
+// Held data byte of the word in progress flipped (Slow control: single copies with a parity bit
+// per byte). The name is the target's own (the trl_i2c unit bench flips the same bytes); Test
+// access lists none for them. Applied here: a task writing the flop is BLKANDNBLK.
+int held_flip_id = 0;
+int held_flip_byte = 0;
+int held_flip_bit = 0;
+`ifndef TB_TOP_NETLIST
+always @(held_flip_id)
+  if (held_flip_id != 0)
+    dut.u_i2c.u_target.held_q[held_flip_byte][held_flip_bit] <=
+        ~dut.u_i2c.u_target.held_q[held_flip_byte][held_flip_bit];
+`endif
+
+// Transfers to other addresses and the general call (no ACK, no request, SDA released); a read
+// across the pointer's wrap from 0xFFFC (reserved: READ_RESERVED, 0) to 0x0000 (ID); data bytes
+// cut by STOP and by a repeated START after whole bytes (partial word at the word, nothing
+// written); a held byte flipped inside a word (byte 3 NACKed with no request and no code,
+// counted in VOTER_MISMATCH_CNT). Every answer against the model, codes also against the
+// specification.
+task automatic test_i2c_cover();
+  /*verilator no_inline_task*/
+  int unsigned old_v;
+  int unsigned v;
+  int unsigned model_v;
+  int ptr;
+  int n_bits;
+  bit ack;
+  logic [6:0] other;
+  reg_op rd[$];
+  reg_path = PATH_BACKDOOR;  // set-up and checks; the transfers under test on the pins
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.0, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.0;
+  set_state('0, '0);
+  // other addresses: a write, a read, the general call
+  do other = 7'(lcg_range(rng, 1, 127)); while (other == i2c_addr);
+  i2c_raw_begin();
+  u_i2c_ctrl.other_txn(other, 0, 2);
+  u_i2c_ctrl.other_txn(other, 1, 1);
+  u_i2c_ctrl.other_txn(7'h00, 0, 1);
+  i2c_raw_end();
+  // the pointer wraps from 0xFFFC to 0x0000 inside one read
+  i2c_raw_begin();
+  rd = {i2c_op(0, 16'hFFFC, 0, ERR_READ_RESERVED), i2c_op(0, REG_ID, 0, 0)};
+  i2c_read_words(16'hFFFC, rd);
+  i2c_raw_end();
+  run_xings(2);
+  if (rd[0].rsp_rdata != 0 || rd[1].rsp_rdata != ID_VALUE)
+    fail($sformatf("read from FFFC across the wrap: %08h %08h", rd[0].rsp_rdata, rd[1].rsp_rdata));
+  reg_read(REG_ERR_CODE, v, 0);
+  if (v != {16'hFFFC, 8'h00, 8'(ERR_READ_RESERVED)})
+    fail($sformatf("ERR_CODE %08h after the read of FFFC", v));
+  reg_write(REG_ERR_CODE, 0, 0);
+  $display("FIGURE i2c_cover: read across the pointer wrap: %08h at FFFC, %08h at 0000", rd[0].rsp_rdata,
+           rd[1].rsp_rdata);
+  // a data byte cut after whole bytes: 1..6 bits, the condition's clock one more (Slow control:
+  // 1..3 bytes of a word at STOP or repeated START)
+  for (int c = 0; c < 2; c++) begin
+    ptr = REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 1);
+    reg_write(ptr, lcg_next(rng), 0);
+    run_xings(1);  // the read from the crossing after the write's commit
+    reg_read(ptr, old_v, 0);
+    n_bits = lcg_range(rng, 1, 6);
+    i2c_raw_begin();
+    u_i2c_ctrl.address_ptr(ptr);
+    for (int i = 0; i <= c; i++) begin
+      u_i2c_ctrl.send_byte(8'(lcg_next(rng)), ack);
+      if (!ack) fail($sformatf("I2C byte %0d of the word at %04h not ACKed", i, ptr));
+    end
+    u_i2c_ctrl.send_bits(8'(lcg_next(rng)), n_bits);
+    rd = {i2c_op(0, ptr, 0, 0)};
+    if (c == 0) u_i2c_ctrl.stop_cond();
+    else u_i2c_ctrl.rstart_cond();
+    trl_model_i2c_event(i2c_cond_xing, i2c_cond_phase, I2C_EVENT_SLACK,
+                        (c == 0) ? int'(ERR_PARTIAL_STOP) : int'(ERR_PARTIAL_RSTART), ptr);
+    if (c == 1) i2c_read_words(ptr, rd, 1);  // the pointer stayed at the word
+    i2c_raw_end();
+    run_xings(2);  // status registers: events of earlier crossings
+    if (c == 1 && rd[0].rsp_rdata != old_v)
+      fail($sformatf("read after a cut byte at %04h: %08h, expected %08h", ptr, rd[0].rsp_rdata, old_v));
+    i2c_event_check((c == 0) ? ERR_PARTIAL_STOP : ERR_PARTIAL_RSTART, ptr, 0, $sformatf(
+                    "i2c_cover %0d bytes and %0d bits, %s", c + 1, n_bits, pick(c == 0, "STOP", "repeated START")));
+    reg_read(ptr, v, 0);
+    if (v != old_v) fail($sformatf("word %04h reads %08h after a cut byte, written %08h", ptr, v, old_v));
+  end
+  // a held byte flipped after byte 1 of a word: byte 3 NACKed, no request
+  ptr = REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 1);
+  reg_write(ptr, lcg_next(rng), 0);
+  run_xings(1);  // the read from the crossing after the write's commit
+  reg_read(ptr, old_v, 0);
+  i2c_raw_begin();
+  u_i2c_ctrl.address_ptr(ptr);
+  u_i2c_ctrl.cur_word_ptr = ptr;  // no hold point: not a context word
+  for (int i = 0; i < 4; i++) begin
+    u_i2c_ctrl.send_byte(8'(lcg_next(rng)), ack, i == 3);
+    if (i == 1) begin
+      held_flip_byte = lcg_range(rng, 0, 1);
+      held_flip_bit = lcg_range(rng, 0, 7);
+      held_flip_id++;
+    end
+    if (i < 3 && !ack) fail($sformatf("I2C byte %0d of the word at %04h not ACKed", i, ptr));
+    if (i == 3 && ack) fail($sformatf("word at %04h with a flipped held byte ACKed", ptr));
+  end
+  u_i2c_ctrl.stop_cond();
+  i2c_raw_end();  // no register-bus request: the monitor fails on one
+  run_xings(2);
+  reg_read(ptr, v, 0);
+  if (v != old_v) fail($sformatf("word %04h reads %08h after the upset word, written %08h", ptr, v, old_v));
+  // the model is not told of the flip: its count and the VOTER bit are checked here and cleared
+  reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
+  if (v <= model_v) fail($sformatf("VOTER_MISMATCH_CNT %0d after a held-byte upset, the model %0d", v, model_v));
+  $display("FIGURE i2c_cover: held byte %0d bit %0d flipped: byte 3 NACKed, VOTER_MISMATCH_CNT %0d",
+           held_flip_byte, held_flip_bit, v);
+  reg_read_unchecked(REG_ERR_STATUS, v, model_v);
+  if (!v[ERRS_VOTER] || ((v ^ model_v) & ~(32'h1 << ERRS_VOTER)) != 0)
+    fail($sformatf("ERR_STATUS %02h after the upset word, the model %02h besides VOTER", v, model_v));
+  reg_write(REG_VOTER_MISMATCH_CNT, 0, 0);
+  reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
+endtask
+
+// The target's watchdog with SCL held high in the ACK slot of byte 1 of a word (the target pulls
+// SDA): after 2^20 cycles SDA released while SCL is high, I2C_TIMEOUT with the word's address,
+// WDOG_TRIP_CNT, WDOG_LAST 5; the word not written, the next transfer works.
+task automatic test_i2c_wdog_high();
+  /*verilator no_inline_task*/
+  int unsigned old_v;
+  int unsigned v;
+  int ptr;
+  bit ack;
+  longint held_from;
+  longint released_at;
+  bit told_model;
+  reg_path = PATH_BACKDOOR;  // set-up and checks; the held transfer on the pins
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.0, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.0;
+  set_state('0, '0);
+  ptr = REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 1);
+  reg_write(ptr, lcg_next(rng), 0);
+  run_xings(1);  // the read from the crossing after the write's commit
+  reg_read(ptr, old_v, 0);
+  i2c_raw_begin();
+  u_i2c_ctrl.address_ptr(ptr);
+  u_i2c_ctrl.send_byte(8'(lcg_next(rng)), ack);
+  u_i2c_ctrl.send_byte(8'(lcg_next(rng)), ack);
+  // send_byte returns tHIGH after the ACK slot's SCL rise, the last edge
+  held_from = cycle - longint'(260.0 / 2.5);
+  if (i2c_sda_oe !== 1'b1) fail("the target does not ACK byte 1");
+  u_i2c_ctrl.wdog_window = 1;
+  released_at = -1;
+  told_model = 0;
+  while (cycle < held_from + I2C_WDOG_CYCLES + 10 * I2C_WDOG_SLACK) begin
+    tick();
+    if (released_at < 0 && i2c_sda_oe === 1'b0) released_at = cycle;
+    if (!told_model && cycle >= held_from + I2C_WDOG_CYCLES) begin
+      trl_model_i2c_event(xing, phase, I2C_WDOG_SLACK, ERR_I2C_TIMEOUT, ptr);
+      told_model = 1;
+    end
+  end
+  u_i2c_ctrl.wdog_window = 0;
+  $display("FIGURE i2c_wdog_high: SDA released with SCL high %0d cycles after the last SCL edge (bound 2^20 = %0d)",
+           released_at - held_from, I2C_WDOG_CYCLES);
+  if (released_at < 0) fail("the watchdog did not release SDA");
+  else if (released_at - held_from < I2C_WDOG_CYCLES ||
+           released_at - held_from > I2C_WDOG_CYCLES + I2C_WDOG_SLACK)
+    fail($sformatf("SDA released %0d cycles after the last SCL edge", released_at - held_from));
+  u_i2c_ctrl.stop_cond();
+  i2c_raw_end();
+  run_xings(2);
+  i2c_event_check(ERR_I2C_TIMEOUT, ptr, 1, "i2c_wdog_high");
+  reg_read(REG_WDOG_TRIP_CNT, v, 0);
+  if (v != 1) fail($sformatf("WDOG_TRIP_CNT %0d after one I2C trip", v));
+  reg_read(REG_WDOG_LAST, v, 0);
+  if (v != 5) fail($sformatf("WDOG_LAST %0d after the I2C watchdog", v));
+  reg_read(ptr, v, 0);
+  if (v != old_v) fail($sformatf("word %04h reads %08h after the time-out, written %08h", ptr, v, old_v));
+  reg_write(ptr, ~old_v, 0);
+  reg_read(ptr, v, 0);
+endtask
+
 function automatic bit i2c_test_known(input string name);
   return name == "i2c_regs" || name == "i2c_partial" || name == "i2c_spikes" ||
-      name == "i2c_config" || name == "i2c_ops" || name == "i2c_ops_clear" || name == "i2c_wdog";
+      name == "i2c_config" || name == "i2c_ops" || name == "i2c_ops_clear" || name == "i2c_wdog" ||
+      name == "i2c_cover" || name == "i2c_wdog_high";
 endfunction
 
 task automatic run_i2c_test(input string name);
@@ -424,6 +606,8 @@ task automatic run_i2c_test(input string name);
     "i2c_ops": test_i2c_ops(0);
     "i2c_ops_clear": test_i2c_ops(1);
     "i2c_wdog": test_i2c_wdog();
+    "i2c_cover": test_i2c_cover();
+    "i2c_wdog_high": test_i2c_wdog_high();
     default: ;
   endcase
   finish_test();
