@@ -414,6 +414,17 @@ cover_walk          small  commit FSM walked through every state by commands (so
                            TEST_PATTERN, ORBIT_LEN (short, long with BCR boundaries) and
                            TRAIN_LEN 0..6 changed while IDLE; each crossing's fast command the
                            class whose predicted bins of both crosses this run has hit least
+ctx_cov_bcr_clear   small  two commits, ORBIT_LEN 24, LINK_RESET at j - 4 (TRAIN_LEN 16): BCR on
+                           j + 1, j + 2 with the target quarantined by QUARANTINE at step j + 1
+                           (SWAP), and on j + 3, j + 4 with the target released (COPY), each
+                           while a module CLEAR of another bank waits (its module quarantined
+                           the step before); the run fails if the context cross bin stays unhit
+ctx_cov_corr_test   small  every module active, TEST on two crossings with a nonzero TEST_PATTERN,
+                           a single-bit flip into an own layer-2 word landing on (t+3, 4) for
+                           each: frames k, k + 1 (CHECKING) with REPORT_CORRECTED clear on
+                           ORBIT_LEN 40 and 600, frames k + 2, k + 3 (ARMED) with it set on
+                           ORBIT_LEN 40; ABORT after; the run fails if a register cross bin
+                           stays unhit
 ==================  =====  ======================================================================
 
 I2C tests
@@ -470,6 +481,17 @@ i2c_wdog       small  SCL held low in the ACK slot of a data byte (the target pu
                       I2C_TIMEOUT with the word's address, ERR_STATUS.WDOG and .I2C,
                       WDOG_TRIP_CNT + 1, WDOG_LAST 5; the word not written, the next transfers
                       work
+i2c_wdog_high  small  the same with SCL held high in the ACK slot of byte 1 of a word (the target
+                      pulls SDA): SDA released while SCL is high, I2C_TIMEOUT at the word, WDOG,
+                      WDOG_LAST 5; about 300 s of CPU for the 2^20 cycles
+i2c_cover      small  a write, a read and the general call to other addresses (no ACK, no
+                      request); one read from 0xFFFC across the pointer wrap (READ_RESERVED with
+                      0, then ID); a data byte cut by STOP after one whole byte and by a repeated
+                      START after two, 1..6 bits each (PARTIAL_STOP / PARTIAL_RSTART at the word,
+                      nothing written, the read after the repeated START at the word); a held
+                      byte flipped after byte 1 of a word (``u_i2c.u_target.held_q``, the
+                      target's own name; Test access lists none): byte 3 NACKed, no request,
+                      VOTER_MISMATCH_CNT and ERR_STATUS.VOTER checked, then cleared
 =============  =====  ============================================================================
 
 Refused context-window reads
@@ -505,6 +527,8 @@ Register path per test
 test                                       path        why
 =========================================  ==========  ============================================
 i2c_*                                      I2C         the pins are the subject; sweep by backdoor
+i2c_cover, i2c_wdog_high                   I2C,        the transfers under test on the pins, the
+                                           backdoor    set-up and checks by backdoor: cost
 smoke                                      I2C small,  no access but the sweep: the bus engine
                                            backdoor    drives reg_bus, the monitor sees nothing
                                            large
@@ -672,16 +696,22 @@ bench of 5db529e, small list                372    144       498
 small list with ``cover_walk`` 1..10        829    0         16: context cross 2, register
                                                              cross 3, I2C checker covers 11
 clean-clone CI ``make coverage``, 839622a   864    0         16 (the same 16)
+that run's merged file with the new runs    875    5         0
 ==========================================  =====  ========  ================================
 
-Of the 16, ``copy_x_active_x_bcr_x_clr_busy_x_tr_on`` and ``swap_x_quar_x_bcr_x_clr_busy_x_tr_on``
+The last row is not a ``make coverage`` run (the list was not run): 839622a's merged file,
+``verilator_coverage --write`` with the new runs (small ``ctx_cov_bcr_clear``,
+``ctx_cov_corr_test``, ``i2c_cover``, ``i2c_wdog_high``, seed 1 each, and ``unit_i2c`` seeds
+1..3 with its cut-byte part), counted by ``cov_units.py``. Of the 16, the two context cross bins
 (a BCR in COPY, or in SWAP after a QUARANTINE of the target, while a module clear runs and
-training is on) and the register cross's all-active, TEST_PATTERN, corrected frames in CHECKING
-(``rc_off``, both orbits) and ARMED (``rc_on``, short orbit) can occur by the Commands and
-Commit timing tables and are not yet hit. The eleven ``trl_i2c_checker`` covers (partial words,
-pointer after a refusal and its wrap, refused read word, watchdog trip and release, an upset
-word, no drive for another address, a broken byte) need pin traffic, and the pin runs were left
-out. None is excluded; the listed miss in ``dv/cov/waivers.txt`` carries the count.
+training is on) and the three register cross bins (all active, TEST_PATTERN, corrected frames in
+CHECKING, ``rc_off``, both orbits, and in ARMED, ``rc_on``, short orbit) are hit by the two
+``ctx_cov`` tests, two frames each; ``c_broken_byte`` on both benches by the cut bytes;
+``c_no_drive_other``, ``c_ptr_wrap`` and ``c_wr_word_upset`` at the top by ``i2c_cover``,
+``c_wdog_trip_scl_high`` by ``i2c_wdog_high``. The five left, ``c_map_*`` and
+``c_req_backdoor`` of the unit bench's checker, are excluded: they cover the register map's
+answers and the register-bus backdoor, which only trl_top has (Registers; Test access); the top
+instance's are hit.
 
 Formal
 ======
