@@ -533,14 +533,15 @@ task automatic test_ctx_cov_wdog();
   commit_finish(m, k, j, CTX_RESULT_COMMITTED, "ctx_cov_wdog commit after the trips");
 endtask
 
-// ================================================================ cross bins with BCR, clear and training
+// ================================================================ BCR with clear busy and training
 // Context cross bins of a BCR in SWAP (target quarantined by QUARANTINE in SWAP) and in COPY
 // (target released at the SWAP), each while a module clear of another bank b is busy and the
 // frame is a training frame (Commit timing: SWAP after steps j..j+2, COPY after j+3, j+4;
 // Clear: a module clear starts at s >= u + 4, u the last frame of b stamped unquarantined, and is
 // busy from its command's step). b is quarantined one step before its CLEAR, so the clear waits
-// for two steps and is busy over both crossings of the bin. Training: LINK_RESET at j - 4 with TRAIN_LEN 16. Staging by
-// backdoor; frames and every read against the model; the run fails if a bin stays unhit.
+// for two steps and is busy over both crossings of the bin. Training: LINK_RESET at j - 4 with
+// TRAIN_LEN 16. Staging by backdoor; frames and reads against the model; the run fails if its
+// bin stays unhit.
 function automatic int ctx_bin(input int cs, input int ts, input int fcc, input int cb, input int tr);
   return (((cs * COV_TARGET + ts) * COV_FC + fcc) * 2 + cb) * 2 + tr;
 endfunction
@@ -593,7 +594,7 @@ task automatic test_ctx_cov_bcr_clear();
   end
 endtask
 
-// ================================================================ register cross bins in CHECKING, ARMED
+// ================================================================ register cross in CHECKING, ARMED
 // Register cross bins with every module active, TEST commands with a nonzero TEST_PATTERN and a
 // corrected frame: CTRL.REPORT_CORRECTED clear in CHECKING on a short and a long orbit, set in
 // ARMED on a short one. CHECKING holds frames k and k + 1 of a COMMIT at step k, ARMED from
