@@ -769,6 +769,8 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   ``u_wdog_last``, ``u_err_status``, ``g_cnt[i].u_cnt`` for i = 0..3N+6 (one per counter of the register
   map); the clear FSM ``trl_top.u_ctx.u_clear``: ``u_state``,
   ``u_job``, ``u_report``, ``u_row``, ``u_wdog``, ``u_drain``;
+* the I2C target's held bytes of the word being received (single copy, a parity bit per byte,
+  Slow control): ``trl_top.u_i2c.u_target.held_q[l]``, l = 0..2; flip one bit;
 * watchdog forcing (write two copies): ``u_fc.u_train_left`` (training crossings left);
 * a two-copy write (a forced state, the training counter, a phase restart) of a value the third
   copy does not hold is one cycle of voter mismatch, counted as an upset is (Registers);
