@@ -45,8 +45,8 @@ cov-units: cov-unit-build
 	    && echo "PASS  unit i2c seed $$s" || { echo "FAIL  unit i2c seed $$s log $$log"; fail=1; }; \
 	done; exit $$fail
 
-# Every run of the list and every unit run must have left its coverage file; then the merge, the
-# report (summary, hierarchy and design units), the lcov file for the holes and annotated sources.
+# Every run of the list and every unit run must have left its coverage file; then the merge, the per-unit
+# report, and the uncovered lines and branch arms of rtl/ from the lcov file (an unparsed lcov line fails).
 cov-report:
 	@mkdir -p $(COV_BUILD)
 	@missing=0; while read -r size test seed _; do \
@@ -62,5 +62,9 @@ cov-report:
 	@rm -rf $(COV_BUILD)/annotate
 	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/merged.dat \
 	  > $(COV_BUILD)/annotate.log
-	python3 $(COV_DIR)/cov_units.py $(COV_BUILD)/report.txt $(COV_BUILD)/merged.info \
-	  $(COV_DIR)/waivers.txt $(COV_HOLES)
+	@rc=0; awk -F'[:,]' '/^SF:/ { src = index($$0, "rtl/") ? substr($$0, index($$0, "rtl/")) : ""; next } \
+	  src && /^DA:.*,0$$/ { print src ":" $$2 " line" } src && /^BRDA:.*,0$$/ { print src ":" $$2 " branch " $$4 } \
+	  !/^((TN|SF|DA|BRDA|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):|end_of_record)/ { print "unparsed lcov line: " $$0 > "/dev/stderr"; bad = 1 } \
+	  END { exit bad }' $(COV_BUILD)/merged.info > $(COV_HOLES) || rc=1; \
+	echo "$$(wc -l < $(COV_HOLES)) uncovered lines and branch arms of rtl/ in $(COV_HOLES)"; \
+	python3 $(COV_DIR)/cov_units.py $(COV_BUILD)/report.txt $(COV_DIR)/waivers.txt || rc=1; exit $$rc

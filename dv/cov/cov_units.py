@@ -1,151 +1,66 @@
 #!/usr/bin/env python3
-# Sums verilator_coverage's design-unit report per unit of trl_top, checks the 90 % floor and the
-# cover bins against their exclusions, and lists the uncovered lines and branches of rtl/. A miss
-# passes only where waivers.txt lists it ("miss <unit> <reason>"), and is printed as a miss.
+# Sums verilator_coverage's design-unit report per unit of trl_top against the 90 % floor and checks its cover
+# bins against their exclusions; a miss passes only where waivers.txt lists it ("miss <unit> <reason>").
 import re
 import sys
 
 FLOOR = 90.0
-# design unit (module) -> unit of trl_top; other trl_ modules are shared (top, reset tree, TMR cell)
-UNITS = [
-    ("trl_fc", r"trl_fc"),
-    ("trl_in", r"trl_in|trl_in_module|trl_ram_1r1w"),
-    ("trl_mac", r"trl_mac\w*"),
-    ("trl_fmt", r"trl_fmt"),
-    ("trl_pack", r"trl_pack\w*"),
-    ("trl_ctx", r"trl_ctx\w*|trl_secded_\w+|trl_regarray"),
-    ("trl_i2c with the register file", r"trl_i2c\w*|trl_regfile\w*|trl_sync2"),
-    ("trl_health", r"trl_health"),
-    ("shared: trl_top, reset tree, TMR register", r"trl_\w+"),
-]
-# bench modules of dv/sva (checkers, formal properties) are not design
-BENCH = r"trl_\w+_checker|trl_formal_\w+"
-# Verilator names a parameterised copy of a module <module>__<suffix>
-VARIANT = r"(__\w+)?"
+# design unit (module, or <module>__<suffix> for a parameterised copy) -> unit; first match wins
+UNITS = [("trl_fc", "trl_fc"), ("trl_in", "trl_in|trl_in_module|trl_ram_1r1w"), ("trl_mac", r"trl_mac\w*"),
+         ("trl_fmt", "trl_fmt"), ("trl_pack", r"trl_pack\w*"), ("trl_ctx", r"trl_ctx\w*|trl_secded_\w+|trl_regarray"),
+         ("trl_i2c with the register file", r"trl_i2c\w*|trl_regfile\w*|trl_sync2"), ("trl_health", "trl_health"),
+         ("shared: trl_top, reset tree, TMR register", r"trl_\w+")]
+BENCH = r"(trl_\w+_checker|trl_formal_\w+)(__\w+)?"  # checkers and formal properties of dv/sva
 
-
-def main(report_path, info_path, waiver_path, holes_path):
-    sums = {name: {"line": [0, 0], "branch": [0, 0]} for name, _ in UNITS}
-    zero_bins = []
-    hit_bins = []
-    section = unit = None
-    unparsed = 0
-    for line in open(report_path):
-        if line.endswith("Summary:\n"):
-            section = line.split()[0]
-            continue
-        head = re.match(r"^  (\S+)$", line)
-        if head:
-            unit = head.group(1)
-            continue
-        fig = re.match(r"^ {2,4}(\w+)\s*: [\d.]+% \(\s*(\d+)/\s*(\d+)\)$", line)
-        if not fig:
-            if not line.startswith("Note: "):
-                print(f"coverage: unparsed report line: {line.rstrip()}")
-                unparsed += 1
-            continue
-        if section == "Coverage":
-            continue
-        kind, hit, total = fig.group(1), int(fig.group(2)), int(fig.group(3))
-        if section == "Design" and kind in ("line", "branch") and not re.fullmatch(BENCH + VARIANT, unit):
-            for name, pattern in UNITS:
-                if re.fullmatch(f"({pattern}){VARIANT}", unit):
-                    sums[name][kind][0] += hit
-                    sums[name][kind][1] += total
-                    break
-        # a cover-group bin ("cg.cross.binA_x_binB") or a cover property ("tb_top...c_name") never
-        # hit: a hierarchy entry of one point at 0
-        if section == "Hierarchy" and kind in ("covergroup", "user") and total == 1:
-            (hit_bins if hit else zero_bins).append(unit)
-
-    waivers = []
-    listed = {}  # first word of a unit's name, "total" or "bins" -> the listed miss's reason
-    for line in open(waiver_path):
-        if line.startswith("bin "):
-            _, pattern, reason = line.split(None, 2)
-            waivers.append((re.compile(pattern), reason.strip()))
-        elif line.startswith("miss "):
-            _, key, reason = line.split(None, 2)
-            listed[key] = reason.strip()
-
-    def below_floor(key, what):
-        if key in listed:
-            print(f"MISS (listed) {what} below {FLOOR:.0f} %: {listed[key]}")
-            return True
-        print(f"MISS {what} below {FLOOR:.0f} %, not listed")
-        return False
-
-    ok = True
-    print(f"{'unit':44} {'lines':>16} {'branches':>16}")
-    total = {"line": [0, 0], "branch": [0, 0]}
-    for name, _ in UNITS:
-        cells = []
-        for kind in ("line", "branch"):
-            hit, points = sums[name][kind]
-            total[kind][0] += hit
-            total[kind][1] += points
-            pct = 100.0 * hit / points if points else 0.0
-            cells.append(f"{hit}/{points} {pct:5.1f}%")
-            if not name.startswith("shared") and pct < FLOOR:
-                ok = below_floor(name.split()[0], f"{name} {kind}s {pct:.1f} %") and ok
-        print(f"{name:44} {cells[0]:>16} {cells[1]:>16}")
-    cells = []
-    for kind in ("line", "branch"):
-        hit, points = total[kind]
-        pct = 100.0 * hit / points if points else 0.0
-        cells.append(f"{hit}/{points} {pct:5.1f}%")
-        if pct < FLOOR:
-            ok = below_floor("total", f"total {kind}s {pct:.1f} %") and ok
-    print(f"{'total':44} {cells[0]:>16} {cells[1]:>16}")
-
-    excluded = open_bins = 0
-    # an entry whose only point is a bin below it is that bin, counted once
-    zero_bins = [b for b in zero_bins if not any(o.startswith(b + ".") for o in zero_bins)]
-    for b in zero_bins:
-        reason = next((r for p, r in waivers if p.fullmatch(b)), None)
-        if reason is None:
-            print(f"BIN NOT HIT {b}")
-            open_bins += 1
-        else:
-            excluded += 1
-    # an exclusion that matches a hit bin is wrong: the bin can occur
-    wrong = [b for b in hit_bins if any(p.fullmatch(b) for p, _ in waivers)]
-    for b in wrong:
-        print(f"EXCLUDED BIN HIT {b}")
-    print(f"cover bins: {excluded} not hit and excluded with a reason, {open_bins} neither hit nor excluded, "
-          f"{len(wrong)} hit although excluded")
-    if wrong:
+report, waivers = open(sys.argv[1]).read().splitlines(), open(sys.argv[2]).read().splitlines()
+sums = {name: [0, 0, 0, 0] for name, _ in UNITS}  # lines hit, lines, branches hit, branches
+bins = {}  # hierarchy entry of one cover-group or cover-property point -> hit
+ok, section, entry = True, None, None
+for line in report:
+    fig = re.fullmatch(r" {2,4}(\w+)\s*: [\d.]+% \(\s*(\d+)/\s*(\d+)\)", line)
+    if line.endswith("Summary:"):
+        section = line.split()[0]
+    elif re.fullmatch(r"  \S+", line):
+        entry = line.strip()
+    elif fig and section == "Design" and fig[1] in ("line", "branch") and not re.fullmatch(BENCH, entry):
+        names = [n for n, p in UNITS if re.fullmatch(rf"({p})(__\w+)?", entry)]
+        k = 0 if fig[1] == "line" else 2
+        for name in names[:1]:
+            sums[name][k] += int(fig[2])
+            sums[name][k + 1] += int(fig[3])
+    elif fig and section == "Hierarchy" and fig[1] in ("covergroup", "user") and fig[3] == "1":
+        bins[entry] = fig[2] == "1"
+    elif not fig and not line.startswith("Note: "):
+        print(f"coverage: unparsed report line: {line}")
         ok = False
-    if open_bins and "bins" in listed:
-        print(f"MISS (listed) {open_bins} cover bins neither hit nor excluded: {listed['bins']}")
-        open_bins = 0
+listed = {w.split()[1]: w.split(None, 2)[2] for w in waivers if w.startswith("miss ")}
+excl = [(re.compile(w.split()[1]), w.split(None, 2)[2]) for w in waivers if w.startswith("bin ")]
 
-    # uncovered lines and branch arms of rtl/, from the lcov file (a line each)
-    holes = []
-    src = None
-    for line in open(info_path):
-        if not re.match(r"(TN|SF|DA|BRDA|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):|end_of_record", line):
-            print(f"coverage: unparsed lcov line: {line.rstrip()}")
-            unparsed += 1
-        elif line.startswith("SF:"):
-            src = line[3:].strip()
-            src = src[src.index("rtl/"):] if "rtl/" in src else None
-        elif src and line.startswith("DA:") and line.strip().endswith(",0"):
-            holes.append(f"{src}:{line[3:].split(',')[0]} line")
-        elif src and line.startswith("BRDA:") and line.strip().endswith(",0"):
-            parts = line[5:].strip().split(",")
-            holes.append(f"{src}:{parts[0]} branch {parts[2]}")
-    with open(holes_path, "w") as out:
-        out.write("\n".join(holes) + "\n")
-    print(f"{len(holes)} uncovered lines and branch arms of rtl/ in {holes_path}")
-    if not ok:
-        print(f"coverage: a unit or the total is below {FLOOR:.0f} % of lines or branches")
-    # an empty or unreadable report is never a pass
-    if sums["trl_fc"]["line"][1] == 0 or unparsed:
-        print("coverage: report without trl_fc figures or with unparsed lines")
-        ok = False
-    return 0 if ok and open_bins == 0 else 1
+total = [sum(s[k] for s in sums.values()) for k in range(4)]
+for name, s in list(sums.items()) + [("total", total)]:
+    pct = [100.0 * s[k] / s[k + 1] if s[k + 1] else 0.0 for k in (0, 2)]
+    print(f"{name}: lines {s[0]}/{s[1]}, {pct[0]:.1f} %; branches {s[2]}/{s[3]}, {pct[1]:.1f} %")
+    for kind, p in zip(("lines", "branches"), pct):
+        if p < FLOOR and not name.startswith("shared"):
+            key = name.split()[0]
+            print(f"MISS{' (listed)' * (key in listed)} {name} {kind} below {FLOOR:.0f} %: {listed.get(key, 'not listed')}")
+            ok = ok and key in listed
+if sums["trl_fc"][1] == 0:
+    print("coverage: report without trl_fc figures")
+    ok = False
 
-
-if __name__ == "__main__":
-    sys.exit(main(*sys.argv[1:5]))
+# an entry whose only point is a bin below it is that bin, counted once
+hits, zero = ([b for b, h in bins.items() if h == hit and not any(o.startswith(b + ".") for o in bins)]
+              for hit in (True, False))
+open_bins = [b for b in zero if not any(p.fullmatch(b) for p, _ in excl)]
+wrong = [b for b, hit in bins.items() if hit and any(p.fullmatch(b) for p, _ in excl)]
+for b in open_bins:
+    print(f"BIN NOT HIT {b}")
+for b in wrong:
+    print(f"EXCLUDED BIN HIT {b}")
+print(f"cover bins: {len(hits)} hit, {len(zero) - len(open_bins)} not hit and excluded, "
+      f"{len(open_bins)} neither hit nor excluded, {len(wrong)} hit although excluded")
+if open_bins and "bins" in listed:
+    print(f"MISS (listed) {len(open_bins)} cover bins neither hit nor excluded: {listed['bins']}")
+ok = ok and not wrong and (not open_bins or "bins" in listed)
+sys.exit(0 if ok else 1)
