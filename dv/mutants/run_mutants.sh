@@ -17,10 +17,7 @@ start=$SECONDS
 # The schema copy: trl_mutant_pkg reads +MUTANT=<n> (0 is the design), each row's line becomes its select.
 mkdir -p "$copy"
 cp -r Makefile rtl dv "$copy/"
-printf '%s\n' "// Scratch copy only: the mutant select, +MUTANT=<n> (0 is the design)." "package trl_mutant_pkg;" \
-  "  int active = select();" "  function automatic int select();" "    int n;" \
-  "    if (!\$value\$plusargs(\"MUTANT=%d\", n)) n = 0;" "    return n;" "  endfunction" "endpackage" \
-  > "$copy/rtl/trl_mutant_pkg.sv"
+cp dv/mutants/trl_mutant_pkg.sv "$copy/rtl/"
 sed -i '0,/^rtl\/trl_pkg.sv$/s//&\nrtl\/trl_mutant_pkg.sv/' "$copy/rtl/trl_common.f"
 sed -i -e 's|rtl/trl_pkg.sv|& rtl/trl_mutant_pkg.sv|' -e "s/--build-jobs [0-9]*/--build-jobs $jobs/" "$copy"/dv/unit/*.mk
 while IFS=$'\t' read -r id _ file _ old new _; do
