@@ -43,7 +43,8 @@ for name, s in list(sums.items()) + [("total", total)]:
     for kind, p in zip(("lines", "branches"), pct):
         if p < FLOOR and not name.startswith("shared"):
             key = name.split()[0]
-            print(f"MISS{' (listed)' * (key in listed)} {name} {kind} below {FLOOR:.0f} %: {listed.get(key, 'not listed')}")
+            print(f"MISS{' (listed)' * (key in listed)} {name} {kind} {p:.1f} % below {FLOOR:.0f} %: "
+                  f"{listed.get(key, 'not listed')}")
             ok = ok and key in listed
 if sums["trl_fc"][1] == 0:
     print("coverage: report without trl_fc figures")
