@@ -36,7 +36,7 @@ bin() {  # BENCH: the copy's binary of that bench and its make target
 targets=$(cut -f7 <<< "$rows" | sort -u | while read -r b; do bin "$b"; done | cut -d' ' -f2)
 # shellcheck disable=SC2086
 { time timeout "$build_timeout" make -C "$copy" --no-print-directory -k TB_BUILD=build PACK_OUT=build I2C_OUT=build \
-  TB_JOBS="$jobs" TB_COV= ${MUT_OPT:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0} $targets > "$out/build.log" 2>&1; } 2> "$out/build.time"
+  TB_JOBS="$jobs" TB_COV= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $targets > "$out/build.log" 2>&1; } 2> "$out/build.time"
 build_time=$((SECONDS - start))
 rm -f "$copy"/build/*/*.o
 
