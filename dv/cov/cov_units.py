@@ -10,7 +10,8 @@ UNITS = [("trl_fc", "trl_fc"), ("trl_in", "trl_in|trl_in_module|trl_ram_1r1w"), 
          ("trl_fmt", "trl_fmt"), ("trl_pack", r"trl_pack\w*"), ("trl_ctx", r"trl_ctx\w*|trl_secded_\w+|trl_regarray"),
          ("trl_i2c with the register file", r"trl_i2c\w*|trl_regfile\w*|trl_sync2"), ("trl_health", "trl_health"),
          ("shared: trl_top, reset tree, TMR register", r"trl_\w+")]
-BENCH = r"(trl_\w+_checker|trl_formal_\w+|trl_\w+_sva|trl_sva_\w+)(__\w+)?"  # dv/sva: checkers, formal properties, bound assertion modules
+# bench code of dv/sva (checkers, formal properties, bound assertion modules), not counted
+BENCH = r"(trl_\w+_checker|trl_formal_\w+|trl_\w+_sva|trl_sva_\w+)(__\w+)?"
 
 report, waivers = open(sys.argv[1]).read().splitlines(), open(sys.argv[2]).read().splitlines()
 sums = {name: [0, 0, 0, 0] for name, _ in UNITS}  # lines hit, lines, branches hit, branches
