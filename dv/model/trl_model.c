@@ -764,6 +764,8 @@ enum { CL_NONE, CL_CMD, CL_STAGE, CL_RETURN };
 /* A module clear starts at the first step s >= its step with s >= u + 4, u the last frame of the
  * module stamped unquarantined (frame u reads its bank until (u+4, 2)). */
 #define CLEAR_FRAME_LAG 4
+/* a cut clear's first row, held until the relocking cycle */
+#define REDO_HOLD 0x3FFFFFFF
 #define CS_NO_STATE 7  /* forced encoding that is no state: watched like SWAP..RETURN */
 #define NO_END 0x3FFFFFFF
 
@@ -874,6 +876,9 @@ typedef struct {
   int steps_done;   /* newest step applied */
   int frozen_lo;    /* phase restart: edges in [frozen_lo, frozen_hi] make no step */
   int frozen_hi;
+  int redo_check;   /* phase restart: a cut check pass, copy or clear runs again in crossing 0 */
+  int redo_copy;
+  int redo_clear;
   int done_t;       /* newest cycle fully processed */
   int stepped_t;    /* newest cycle whose deposits and step are done */
 
@@ -915,7 +920,6 @@ enum {
   W_HELD,    /* staging zeroing held by a module clear from step until IDLE at end */
   W_RESULT,  /* RESULT after a SWAP..RETURN trip, until the next result at end */
   W_FORCE,   /* commit state forced at cycle step to index; end = the step it was left */
-  W_RESTART, /* phase restart in crossing step with a clear busy on bank index, until end */
 };
 
 typedef struct {
@@ -1588,7 +1592,12 @@ static void apply_command(const write_t *w, int k, int t) {
       int s_step = k;
       if (arg < n) {
         int u = last_unquarantined_frame(arg, k, st->quarantined);
-        if (u + CLEAR_FRAME_LAG > s_step) s_step = u + CLEAR_FRAME_LAG;
+        int wait_to = u + CLEAR_FRAME_LAG;
+        /* the wait counts steps: edges a phase restart froze do not count */
+        for (int f = u + 1; f < k; f++) {
+          if (10 * (f + 1) >= st->frozen_lo && 10 * (f + 1) <= st->frozen_hi) wait_to++;
+        }
+        if (wait_to > s_step) s_step = wait_to;
       }
       start_engine(CL_CMD, arg, clear_start_cycle(s_step));
       break;
@@ -1883,7 +1892,7 @@ static void store_present(int t) {
   }
   frame_read_t *f1 = l1_frame >= 0 ? frame_read(l1_frame) : NULL;
   frame_read_t *f2 = l2_frame >= 0 ? frame_read(l2_frame) : NULL;
-  int checking = st->state == CS_CHECKING && t >= 10 * (st->check_step + 1) + 2 &&
+  int checking = st->state == CS_CHECKING && !st->redo_check && t >= 10 * (st->check_step + 1) + 2 &&
                  t <= 10 * (st->check_step + 2) + 1;
   if (t >= st->copy_from && t <= st->copy_to) {  /* copy: this staging row into m a cycle later */
     int cs = t % 2;
@@ -2049,14 +2058,34 @@ static void apply_force(int value, int t) {
 }
 
 /* An edge with no step (the forced phase and the unlocked cycles up to the relocking strobe):
- * the FSMs hold, so their step anchors move on by one; frame k's state is the one held. */
+ * the FSMs hold, so their step anchors move on by one; frame k's state is the one held. On the
+ * relocking cycle t (Timing, Phase restart, cut work) a cut check pass, copy or clear starts
+ * again with the phases of crossing 0: check rows presented (0, 2)..(1, 1) with the result at
+ * step 1, copy rows presented (0, 1)..(1, 0), clear row r written at the end of (0, r). */
 static void store_freeze(int k, int t) {
   store_t *st = &model.st;
   st->check_step++;
   st->armed_step++;
   st->swap_step++;
   st->wd_entry++;
-  if (st->eng.busy_kind != CL_NONE && st->eng.start > t) st->eng.start += CYCLES_PER_XING;
+  /* a clear's wait goes on in steps: a start on a lost edge moves to the next step made */
+  if (st->eng.busy_kind != CL_NONE && st->eng.start >= t) st->eng.start += CYCLES_PER_XING;
+  if (t == st->frozen_hi) {
+    if (st->redo_check && st->state == CS_CHECKING) {
+      st->check_step = t / CYCLES_PER_XING - 1;
+      st->check_uncorr = 0;
+      memset(st->check_img, 0, sizeof(st->check_img));
+    }
+    if (st->redo_copy && st->state == CS_COPY) {
+      st->copy_from = t + 1;
+      st->copy_to = t + CYCLES_PER_XING;
+    }
+    if (st->redo_clear && clear_busy()) {
+      st->eng.start = t;
+      st->eng.rows = 0;
+    }
+    st->redo_check = st->redo_copy = st->redo_clear = 0;
+  }
   step_state_t *s = &model.steps[k % RING];
   fill_view(&s->cmd_view, st->quarantined, clear_busy());
   s->full_view = s->cmd_view;
@@ -2644,8 +2673,16 @@ void trl_model_phase_restart(int xing, int phase) {
   st->live[CN_WDOG_LAST] = WDOG_ID_PHASE;
   note_event(CN_WDOG_LAST, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
   voter_mismatch(t);  /* two copies against the third for one cycle */
-  /* rows of a busy clear meet the unlocked cycles: its flags and words open to step 1 */
-  if (clear_busy()) add_window(W_RESTART, k, st->eng.bank)->end = k + 3;
+  /* cut work (Timing, Phase restart): the steps go on (store_freeze); a check pass, copy or
+   * clear's rows cut before its last row runs again in crossing 0, nothing of it while unlocked */
+  st->redo_check = st->state == CS_CHECKING && !st->forced && t <= 10 * (st->check_step + 2) + 1;
+  st->redo_copy = st->state == CS_COPY && !st->forced && t >= st->copy_from && t <= st->copy_to + 1;
+  st->redo_clear = clear_busy() && st->eng.start < t;  /* a row written before the forced cycle */
+  if (st->redo_copy) {
+    st->copy_from = st->copy_to = -100;
+    st->copy_due[0] = st->copy_due[1] = -100;
+  }
+  if (st->redo_clear) st->eng.start = REDO_HOLD;
   /* no step from the forced cycle's edge to the relocking strobe's */
   st->frozen_lo = t;
   st->frozen_hi = 10 * (k + 1);
@@ -2753,7 +2790,6 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       if (held_window(x)) care &= ~(ST_STATE | ST_TARGET | ST_RESULT | ST_CLEAR_BUSY);
       if (window_at(W_RESULT, x, 0, 1, -1)) care &= ~ST_RESULT;
       if (window_at(W_FORCE, x, 0, 1, CS_NO_STATE)) care &= ~ST_STATE;
-      if (window_at(W_RESTART, x, 0, 0, -1)) care &= ~ST_CLEAR_FLAGS;
       break;
     case R_STAGE_CRC:
       for (int i = 0; i < CHG_LOG; i++) {
@@ -2767,7 +2803,6 @@ unsigned int trl_model_read_care(int xing, int phase, int addr) {
       care &= ~word_diff_in(r.index, r.cell, t - 2, t + 9);
       if (open_in(&model.st.word_open[r.index][r.cell], t - 2, t + 9)) care = 0;
       if (r.index == b->modules && held_window(x)) care = 0;
-      if (window_at(W_RESTART, x, 0, 0, r.index)) care = 0;
       break;
     case R_CORR_CNT:
       if (event_in(CN_CORR + r.index, lo, hi) || cnt_open_at(CN_CORR + r.index, x)) care = 0;

@@ -247,10 +247,13 @@ void trl_model_commit_force(int xing, int phase, int state);
  * packer D and s. The trip: WDOG_LAST 4, WDOG_TRIP_CNT + 1, ERR_STATUS.WDOG, ERR_CODE WATCHDOG
  * at 0x02D4 if 0; the forced copies: a cycle of voter mismatch. A strobe on the
  * forced cycle is ignored and crossing xing's beats from phase on are not seen (no count); an
- * off-phase strobe must not be given on that cycle. Left open: CTX_STATUS clear flags and the
- * words of a bank whose clear is busy at the force, to step 1 of the new lock. TRAIN_DROP_CNT
- * counts the training frames whose crossing t + 6 began by the forced cycle (the frame being
- * sent, cut, and those before), not a frame allocated after the last of those. */
+ * off-phase strobe must not be given on that cycle. Cut work as the specification's table: the
+ * commit FSM's steps and a module clear's wait go on in steps made; a check pass, copy or
+ * clear's rows cut before its last row runs again in crossing 0 of the new lock. The unlocked
+ * cycles are the rest of the forced crossing here, so scrub write-backs and flips in them are
+ * not cycle-exact. TRAIN_DROP_CNT counts the training frames whose crossing t + 6 began by the
+ * forced cycle (the frame being sent, cut, and those before), not a frame allocated after the
+ * last of those. */
 void trl_model_phase_restart(int xing, int phase);
 /* Test access: two copies of u_fc.u_train_left written to left during cycle (xing, phase), phase
  * 2..9 (the training decision of crossing xing is taken by then): training goes on from aligned

@@ -948,6 +948,7 @@ static void test_registers(void) {
 #define ST_CLEAR_BUSY (1u << 9)
 #define ST_CLEAR_DONE (1u << 10)
 #define ST_CLEAR_FLAGS_T (ST_CLEAR_BUSY | ST_CLEAR_DONE)
+#define ST_FIXED (0x7u | ST_CLEAR_FLAGS_T | 0xFF0000u) /* STATE, clear flags, RESULT */
 #define ZERO_IMAGE_CRC 0xFF5EF1A9u /* zlib.crc32 of 720 zero bytes */
 #define N4 4
 #define STAGING 4
@@ -1945,6 +1946,132 @@ static void restart_run(int phase, int beat_missing, int *d_kept) {
   cx = -1;
 }
 
+/* Commit of image to module m with ORBIT_LEN orbit: STAGE at (1, 1), image and STAGE_CRC at 3,
+ * COMMIT at (4, 2): step 4, ARMED at step 6. */
+static void restart_commit(const unsigned *image, int m, unsigned orbit) {
+  cx_reset();
+  trl_model_reg_write(-1, 0, A_ORBIT_LEN, orbit);
+  cx_to(0);
+  wr(1, 1, A_CTX_CMD, CMD(STAGE, m));
+  cx_to(3);
+  trl_model_bank_load(STAGING, image);
+  wr(3, 2, A_STAGE_CRC, trl_model_image_crc(image));
+  wr(4, 2, A_CTX_CMD, CMD(COMMIT, m));
+}
+
+/* Phase restarts inside the commit and clear FSMs (Timing, Phase restart, cut work). */
+static void test_phase_restart_ctx(void) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  int m = -1;
+  small_net(&net);
+  build_image(&net, image);
+  /* CHECKING: step 4, pass (5, 2)..(6, 1), forced on (5, 5): the pass again (0, 2)..(1, 1),
+   * result at step 1 (the second step made after the COMMIT); BC(8) = 0 with ORBIT_LEN 8, so
+   * SWAP at step 8 */
+  restart_commit(image, 1, 8);
+  cx_to(5);
+  trl_model_phase_restart(5, 5);
+  cx = -1;
+  check(st_state(rd(1, 5, A_CTX_STATUS)) == S_CHECKING && care_of(1, 5, A_CTX_STATUS) == ~0u &&
+            st_state(rd(3, 5, A_CTX_STATUS)) == S_ARMED && care_of(3, 5, A_CTX_STATUS) == ~0u,
+        "phase restart in CHECKING: the pass again in crossing 0, result at step 1");
+  cx_to(9);
+  check(trl_model_last_swap(&m) == 8 && m == 1, "phase restart in CHECKING: SWAP at the boundary");
+  /* forced on (6, 5), after the pass: its result on the lost step 6 comes at step 0 */
+  restart_commit(image, 1, 8);
+  cx_to(6);
+  trl_model_phase_restart(6, 5);
+  cx = -1;
+  check(st_state(rd(0, 5, A_CTX_STATUS)) == S_CHECKING && st_state(rd(2, 5, A_CTX_STATUS)) == S_ARMED &&
+            care_of(2, 5, A_CTX_STATUS) == ~0u,
+        "phase restart in CHECKING after the pass: the result at step 0");
+  /* a failing check across the restart: CRC against a changed image, CHECK_CRC at step 2 */
+  restart_commit(image, 1, 8);
+  cx_to(5);
+  trl_model_bank_flip_at(5, 0, STAGING, 3, 1ULL << 2);  /* corrected: the CRC still passes */
+  trl_model_phase_restart(5, 8);
+  cx = -1;
+  check(st_state(rd(3, 5, A_CTX_STATUS)) == S_ARMED, "phase restart in CHECKING: a corrected word passes");
+  /* COPY: SWAP at 10 (ORBIT_LEN 10), COPY at step 13, rows presented (14, 1)..(15, 0), forced
+   * on (14, 4) (step 14 lost): the copy again (0, 1)..(1, 0), RETURN at step 1, IDLE at step 5 */
+  restart_commit(image, 2, 10);
+  cx_to(14);
+  check(trl_model_last_swap(&m) == 10 && m == 2, "phase restart in COPY: SWAP at 10");
+  trl_model_phase_restart(14, 4);
+  cx = -1;
+  unsigned v1 = rd(1, 5, A_CTX_STATUS);
+  unsigned w0 = rd(1, 6, A_CTX_WIN(2, 53));
+  unsigned w179 = rd(1, 7, A_CTX_WIN(2, 179));
+  unsigned v3 = rd(3, 5, A_CTX_STATUS);
+  unsigned v7 = rd(7, 5, A_CTX_STATUS);
+  check(st_state(v1) == S_COPY && (care_of(1, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED &&
+            st_state(v3) == S_RETURN && w0 == image[53] && w179 == image[179] &&
+            care_of(1, 6, A_CTX_WIN(2, 53)) == ~0u,
+        "phase restart in COPY: the copy again in crossing 0, RETURN at step 1");
+  check(st_state(v7) == S_IDLE && st_result(v7) == 1 && rd(7, 6, A_STAGE_WIN(0)) == 0 &&
+            (care_of(7, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED,
+        "phase restart in COPY: IDLE at step 5, COMMITTED, staging zero");
+  /* RETURN: zeroing at step 18, rows (19, r), forced on (19, 6): rows again in crossing 0, IDLE
+   * at step 0 */
+  restart_commit(image, 2, 10);
+  cx_to(19);
+  trl_model_phase_restart(19, 6);
+  cx = -1;
+  unsigned r0 = rd(0, 5, A_CTX_STATUS);
+  unsigned r2 = rd(2, 5, A_CTX_STATUS);
+  unsigned s0 = rd(2, 6, A_STAGE_WIN(0));
+  unsigned s179 = rd(2, 7, A_STAGE_WIN(179));
+  unsigned b71 = rd(2, 8, A_CTX_WIN(2, 71));
+  check(st_state(r0) == S_RETURN && (r0 & ST_CLEAR_BUSY) &&
+            (care_of(0, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED && st_state(r2) == S_IDLE &&
+            st_result(r2) == 1 && !(r2 & ST_CLEAR_BUSY) &&
+            (care_of(2, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED && s0 == 0 && s179 == 0 &&
+            b71 == image[71],
+        "phase restart in RETURN's zeroing: rows again in crossing 0, IDLE at step 0");
+  /* SWAP at 10, forced on (12, 3) (step 12 lost): the steps go on, COPY at step 1 of the new
+   * lock (the third step after the SWAP), RETURN at step 3 */
+  restart_commit(image, 2, 10);
+  cx_to(12);
+  trl_model_phase_restart(12, 3);
+  cx = -1;
+  check(st_state(rd(1, 5, A_CTX_STATUS)) == S_SWAP && st_state(rd(3, 5, A_CTX_STATUS)) == S_COPY &&
+            st_state(rd(5, 5, A_CTX_STATUS)) == S_RETURN && rd(5, 6, A_CTX_WIN(2, 53)) == image[53] &&
+            (care_of(5, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED,
+        "phase restart in SWAP: the steps go on, COPY at step 1, RETURN at step 3");
+  /* module clear's wait: QUARANTINE 2 at step 8 (u = 7), CLEAR 2 at step 9 waits to s = 11;
+   * forced on (10, 4) (step 10 lost): s = step 1 of the new lock, CLEAR_DONE from (3, 0) */
+  cx_reset();
+  trl_model_bank_load(2, image);
+  trl_model_module_state(0, 2, 0, 0);
+  cx_to(0);
+  wr(8, 1, A_CTX_CMD, CMD(QUARANTINE, 2));
+  wr(9, 1, A_CTX_CMD, CMD(CLEAR, 2));
+  cx_to(10);
+  trl_model_phase_restart(10, 4);
+  cx = -1;
+  unsigned w1 = rd(0, 6, A_CTX_WIN(2, 0));
+  unsigned c2 = rd(2, 5, A_CTX_STATUS);
+  unsigned c3 = rd(3, 0, A_CTX_STATUS);
+  check((c2 & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY && w1 == image[0] &&
+            care_of(0, 6, A_CTX_WIN(2, 0)) == ~0u && (c3 & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE &&
+            care_of(3, 0, A_CTX_STATUS) == ~0u && rd(3, 1, A_CTX_WIN(2, 179)) == 0,
+        "phase restart in a module clear's wait: the wait counts steps, CLEAR_DONE from (3, 0)");
+  /* the CLEAR's own step forced (10, 0): applied at step 0, u + 4 steps = step 2 */
+  cx_reset();
+  trl_model_bank_load(2, image);
+  trl_model_module_state(0, 2, 0, 0);
+  cx_to(0);
+  wr(8, 1, A_CTX_CMD, CMD(QUARANTINE, 2));
+  wr(9, 1, A_CTX_CMD, CMD(CLEAR, 2));
+  cx_to(10);
+  trl_model_phase_restart(10, 0);
+  cx = -1;
+  check((rd(3, 5, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY &&
+            (rd(4, 0, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE,
+        "phase restart on a module CLEAR's step: its wait counts steps, CLEAR_DONE from (4, 0)");
+}
+
 static void test_phase_restart(void) {
   int d24[MAX_MODULES] = {0}, d25[MAX_MODULES] = {0}, d[MAX_MODULES] = {0};
   unsigned words[MAX_WORDS];
@@ -2014,8 +2141,8 @@ static void test_phase_restart(void) {
   check(st_state(rd(12, 5, A_CTX_STATUS)) == S_IDLE && st_result(rd(12, 6, A_CTX_STATUS)) == 1,
         "phase restart in ARMED: the commit runs to IDLE, COMMITTED");
 
-  /* a clear cut in its row crossing ends by step 1; one whose step is the forced edge starts at
-   * step 0 of the new lock */
+  /* a clear cut in its row crossing writes its rows again in crossing 0 of the new lock; one
+   * whose step is the forced edge starts at step 0 */
   cx_reset();
   trl_model_bank_load(STAGING, image);
   cx_to(0);
@@ -2023,13 +2150,13 @@ static void test_phase_restart(void) {
   cx_to(4);
   trl_model_phase_restart(4, 5);
   cx = -1;
-  unsigned v_open = rd(0, 4, A_CTX_STATUS);
-  unsigned care_open = care_of(0, 4, A_CTX_STATUS);
-  unsigned v_done = rd(3, 2, A_CTX_STATUS);
-  check((care_open & ST_CLEAR_FLAGS_T) == 0 && (v_open & ST_CLEAR_DONE) &&
-            (v_done & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE && care_of(3, 2, A_CTX_STATUS) == ~0u &&
-            rd(3, 3, A_STAGE_WIN(17)) == 0 && rd(3, 4, A_STAGE_WIN(179)) == 0,
-        "phase restart in a clear's rows: flags open, then CLEAR_DONE with every word zero");
+  unsigned v_busy0 = rd(0, 4, A_CTX_STATUS);
+  unsigned v_done = rd(1, 0, A_CTX_STATUS);
+  check((v_busy0 & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY && care_of(0, 4, A_CTX_STATUS) == ~0u &&
+            (v_done & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE && care_of(1, 0, A_CTX_STATUS) == ~0u &&
+            rd(1, 1, A_STAGE_WIN(17)) == 0 && rd(1, 2, A_STAGE_WIN(179)) == 0 &&
+            care_of(1, 2, A_STAGE_WIN(179)) == ~0u,
+        "phase restart in a clear's rows: rows again in crossing 0, CLEAR_DONE from (1, 0), exact");
   wr(4, 2, A_CTX_CMD, CMD(CLEAR, STAGING));
   cx_to(5);
   trl_model_phase_restart(5, 0);  /* the edge of step 4 is the forced one */
@@ -2057,6 +2184,7 @@ static void test_phase_restart(void) {
           : i == 1 ? "phase restart on phase 6: TRAIN_DROP_CNT counts frames 20..24, exact"
                    : "phase restart on phase 7: TRAIN_DROP_CNT counts frames 20..24, exact");
   }
+  test_phase_restart_ctx();
 }
 
 int main(void) {
