@@ -137,13 +137,35 @@ restarted               crossing number; ring (a slot reads as zero codes until 
                         frames in flight are dropped, aligned crossing 0 is the first frame sent
 kept                    configuration; a pending register write (commits on the next cycle, as
                         before the lock); banks and module state; commit and clear FSMs (no
-                        step while unlocked, step 0 of the new lock is the next); counters and
-                        status; packer deficits D and start s, as updated by every frame whose
-                        allocation (phase 6 of crossing t + 5) came before the forced value
+                        step while unlocked, step 0 of the new lock is the next; cut work
+                        below); counters and status; packer deficits D and start s, as
+                        updated by every frame whose allocation (phase 6 of crossing t + 5)
+                        came before the forced value
 TRAIN_DROP_CNT          counts the training frame being sent at the forced value (whose crossing
                         t + 6 has begun) and those before it, none of the frames in flight behind
                         it
 ======================  ========================================================================
+
+Work cut by the forced value. The edges from the forced cycle to the relocking strobe make no
+step, and nothing of this work runs on them:
+
+=============================  =================================================================
+at the forced value            after the relock
+=============================  =================================================================
+arrival of the cut crossing    beats before the forced cycle as usual (a missing one counts the
+                               arrival once in FRAME_ERR_CNT); the forced cycle's beat and later
+                               ones are not seen
+commit FSM in any state, a     the steps go on: each entry of the Commit timing table, and a
+module clear's wait            module clear's start s >= u + 4, comes its number of steps after
+                               the last, counting only steps made
+CHECKING, on or before the     the pass again in crossing 0: rows presented (0, 2)..(1, 1),
+pass's last row                result at step 1
+COPY, on or before its last    the copy again in crossing 0: staging rows presented
+row's write                    (0, 1)..(1, 0), each written a cycle later
+a clear with rows written and  all ten rows again in crossing 0, row r at the end of (0, r);
+not done (CLEAR b, the STAGE   CLEAR_BUSY until then, CLEAR_DONE from (1, 0)
+or RETURN zeroing)
+=============================  =================================================================
 
 Outputs until the bound: the lane frame being sent is cut; ``lane_data_o`` and ``lane_sof_o`` are
 not specified on the cycle of the forced value and the 3 after it, then 0 until crossing 6 of the
