@@ -41,6 +41,8 @@ task automatic phase_restart_once(input int n, input int k, input int p, input i
   while (!bus_free() || reg_q.size() != 0 || sched_quar.size() != 0 || read_cmp_q.size() != 0)
     tick();
   run_to(k, p);
+  if (xing != k || phase != p)
+    fail($sformatf("phase_restart %0d: force due on (%0d, %0d) placed on (%0d, %0d)", n, k, p, xing, phase));
   out_open = PHASE_OPEN_CYCLES;  // from the monitor call of (k, p) on
   tick();  // (k, p) driven
   phase_force(v);
@@ -144,6 +146,221 @@ task automatic test_phase_restart();
   $display(
       "FIGURE phase_restart: %0d forced phases, every frame from crossing 6 of each new lock against the model; forced cycle to the end of the first frame compared at most %0d cycles (%0d crossings)",
       phase_restarts, worst_cycles, worst_xings);
+endtask
+
+// ---------------------------------------------------------------- restarts in the context FSMs
+// A commit cut in CHECKING, SWAP, COPY and RETURN, a module clear cut in its wait and in its rows
+// (Timing, Phase restart, cut work); restart_miss also has one module's arrival missing beats in
+// each cut crossing. Frames from crossing 6 of each new lock, CTX_STATUS and a word of the bank
+// at work in every crossing after the relock and every other read against the model; the outcome
+// (RESULT, CLEAR_DONE, bank words, FRAME_ERR_CNT) against the specification too.
+
+localparam int CUT_ORBIT = 8;  // ORBIT_LEN: SWAP within 8 crossings of ARMED, BC(0) = 0 at a lock
+localparam int CUT_KINDS = 6;
+localparam int CUT_CHECKING = 0;
+localparam int CUT_SWAP = 1;
+localparam int CUT_COPY = 2;
+localparam int CUT_RETURN = 3;
+localparam int CUT_CLEAR_WAIT = 4;
+localparam int CUT_CLEAR_ROWS = 5;
+
+int cut_rounds = 2;  // +ROUNDS=n: the six kinds n times
+bit cut_miss = 0;  // restart_miss: missing beats in the cut crossing
+int cut_miss_expected[NUM_MODULES];  // FRAME_ERR_CNT by the specification
+
+function automatic string cut_name(input int kind);
+  case (kind)
+    CUT_CHECKING: return "CHECKING";
+    CUT_SWAP: return "SWAP";
+    CUT_COPY: return "COPY";
+    CUT_RETURN: return "RETURN";
+    CUT_CLEAR_WAIT: return "module clear wait";
+    default: return "module clear rows";
+  endcase
+endfunction
+
+// A cycle drawn from [lo, hi] (cycle numbers 10 x + p of the present lock).
+function automatic int cut_cycle(input int lo, input int hi);
+  return lcg_range(rng, lo, hi);
+endfunction
+
+// Restart n forced on cycle c; with cut_miss, module mm's arrival of that crossing misses beats
+// (drawn, at least one) when the forced phase is not 0. Returns right after the relock.
+task automatic cut_restart(input int n, input int c, output int mm);
+  /*verilator no_inline_task*/
+  int codes[4] = '{int'(FC_IDLE), int'(FC_BCR), int'(FC_RESYNC), int'(FC_TEST)};
+  int k;
+  int p;
+  longint forced_cycle;
+  k = c / CYCLES_PER_XING;
+  p = c % CYCLES_PER_XING;
+  mm = -1;
+  while (!bus_free() || reg_q.size() != 0 || sched_quar.size() != 0 || read_cmp_q.size() != 0)
+    tick();
+  if (cut_miss && p != 0) begin
+    run_to(k, 0);
+    mm = lcg_range(rng, 0, NUM_MODULES - 1);
+    tr_miss[mm] = 1.0;
+    tick();  // (k, 0) driven: the arrival of crossing k drawn
+    tr_miss[mm] = 0.0;
+    for (int b = 0; b < p && b < int'(NUM_BEATS); b++) begin
+      if (!cur_valid[mm][b]) begin
+        cut_miss_expected[mm]++;  // a missing beat before the forced cycle counts the arrival
+        break;
+      end
+    end
+    $display("INFO %s %0d: module %0d beats %b in the cut crossing", test_name, n, mm,
+             cur_valid[mm]);
+  end
+  phase_restart_once(n, k, p, 10 + lcg_range(rng, 0, 5), lcg_range(rng, 0, 35),
+                     codes[lcg_range(rng, 0, 3)], forced_cycle);
+  orb_b0 = 0;  // BC(0) = 0 at the new lock (BCR_VALUE 0), no BCR after it
+  orb_len = CUT_ORBIT;
+endtask
+
+// CTX_STATUS and word w of bank b read on a drawn phase of crossings 1..last of the new lock,
+// where the cut work runs again (compared with the model).
+task automatic cut_watch(input int last, input int b);
+  /*verilator no_inline_task*/
+  int unsigned v;
+  for (int x = 1; x <= last; x++) begin
+    run_to(x, lcg_range(rng, 1, 7));
+    ctx_status(v);
+    read_window(b, lcg_range(rng, 0, CTX_IMAGE_WORDS - 1), v);
+  end
+endtask
+
+// After restart n: watchdog registers against the specification, FRAME_ERR_CNT of the cut
+// arrival's module against the specification; all of them against the model.
+task automatic cut_after(input int n, input int mm);
+  /*verilator no_inline_task*/
+  int unsigned value;
+  reg_read(REG_WDOG_LAST, value);
+  if (value != WDOG_ID_PHASE) fail($sformatf("%s %0d: WDOG_LAST %0d", test_name, n, value));
+  reg_read(REG_WDOG_TRIP_CNT, value);
+  if (value != n + 1) fail($sformatf("%s: WDOG_TRIP_CNT %0d after %0d forced phases", test_name, value, n + 1));
+  reg_read(REG_FC_STATUS, value);
+  if (value != 1) fail($sformatf("%s %0d: FC_STATUS %08h after the relock", test_name, n, value));
+  reg_read(REG_ERR_CODE, value);
+  reg_read(REG_STAGE_CRC, value);
+  if (mm >= 0) begin
+    reg_read(REG_FRAME_ERR_CNT + 4 * mm, value);
+    if (value != cut_miss_expected[mm])
+      fail($sformatf("%s %0d: FRAME_ERR_CNT[%0d] %0d, expected %0d", test_name, n, mm, value,
+                     cut_miss_expected[mm]));
+  end
+endtask
+
+// A commit of a fresh image to m cut by restart n in state kind; ends in IDLE with COMMITTED,
+// bank m holding the image and staging zero.
+task automatic cut_commit(input int n, input int kind, input int m);
+  /*verilator no_inline_task*/
+  int unsigned img[CTX_IMAGE_WORDS];
+  int unsigned zero[CTX_IMAGE_WORDS];
+  int unsigned v;
+  int k;
+  int j;
+  int c;
+  int mm;
+  for (int w = 0; w < CTX_IMAGE_WORDS; w++) zero[w] = 0;
+  make_image(32'h3800 + n, -1, img);
+  stage_open(m);
+  stage_fill(img, 0);
+  commit_at(m, xing + 2, k, j);  // step k, ARMED at k + 2, SWAP at j
+  case (kind)
+    CUT_CHECKING: c = cut_cycle(10 * (k + 1), 10 * (k + 3));  // COMMIT's edge .. result's edge
+    CUT_SWAP: c = cut_cycle(10 * (j + 1) + 1, 10 * (j + 4));
+    CUT_COPY: c = cut_cycle(10 * (j + 4) + 1, 10 * (j + 6));
+    default:  // RETURN, half of them in the zeroing crossing j + 9
+      c = (lcg_range(rng, 0, 1) != 0) ? cut_cycle(10 * (j + 9), 10 * (j + 9) + 9) :
+          cut_cycle(10 * (j + 6) + 1, 10 * (j + 10));
+  endcase
+  $display("INFO %s %0d: commit to %0d (COMMIT step %0d, SWAP %0d) cut in %s on (%0d, %0d)",
+           test_name, n, m, k, j, cut_name(kind), c / CYCLES_PER_XING, c % CYCLES_PER_XING);
+  cut_restart(n, c, mm);
+  cut_watch(CUT_ORBIT, (kind == CUT_COPY) ? m : STAGING_BANK);
+  if (kind == CUT_CHECKING) begin
+    // the check starts over at step 0: ARMED at step 2, SWAP at the first boundary >= 3
+    commit_finish(m, 0, CUT_ORBIT, CTX_RESULT_COMMITTED, $sformatf("%s %0d", test_name, n));
+  end else begin
+    poll_state(CS_IDLE, 3 * CUT_ORBIT, v);
+    if (result_of(v) != CTX_RESULT_COMMITTED)
+      fail($sformatf("%s %0d: RESULT %02h after a commit cut in %s", test_name, n,
+                     result_of(v), cut_name(kind)));
+  end
+  check_bank_reads(m, img, $sformatf("%s %0d bank", test_name, n));
+  check_bank_reads(STAGING_BANK, zero, $sformatf("%s %0d staging", test_name, n));
+  for (int w = 0; w < CTX_IMAGE_WORDS; w++) bank_img[m][w] = img[w];
+  cut_after(n, mm);
+endtask
+
+// QUARANTINE m, CLEAR m a crossing later (waits to s = u + 4), cut by restart n in its wait or
+// its rows; ends with CLEAR_DONE and every word of bank m zero, then m reloaded and released.
+task automatic cut_clear(input int n, input int kind, input int m);
+  /*verilator no_inline_task*/
+  int unsigned zero[CTX_IMAGE_WORDS];
+  int unsigned v;
+  int q;
+  int s;
+  int c;
+  int n_busy;
+  int mm;
+  reg_op r;
+  for (int w = 0; w < CTX_IMAGE_WORDS; w++) zero[w] = 0;
+  ctx_cmd_at(xing + 2, 2, CTX_OP_QUARANTINE, m, 0, r);
+  q = step_of(r);  // u = q - 1
+  ctx_cmd_at(q + 1, 2, CTX_OP_CLEAR, m, 0, r);
+  s = (step_of(r) > q + 3) ? step_of(r) : q + 3;
+  if (kind == CUT_CLEAR_WAIT) c = cut_cycle(10 * (step_of(r) + 1) + 1, 10 * (s + 1));
+  else c = cut_cycle(10 * (s + 1) + 1, 10 * (s + 1) + 9);
+  $display("INFO %s %0d: CLEAR %0d (QUARANTINE step %0d, CLEAR step %0d, rows from %0d) cut in its %s on (%0d, %0d)",
+           test_name, n, m, q, step_of(r), s, pick(kind == CUT_CLEAR_WAIT, "wait", "rows"),
+           c / CYCLES_PER_XING, c % CYCLES_PER_XING);
+  cut_restart(n, c, mm);
+  cut_watch(6, m);
+  poll_clear_done(0, 10, v, n_busy);
+  if (int'((v >> CTXS_CLEAR_BANK_LSB) & 15) != m)
+    fail($sformatf("%s %0d: CTX_STATUS %08h, CLEAR_BANK not %0d", test_name, n, v, m));
+  check_bank_reads(m, zero, $sformatf("%s %0d clear", test_name, n));
+  cut_after(n, mm);
+  reload_bank(m);
+  release_module(m);
+endtask
+
+task automatic test_restart_ctx();
+  /*verilator no_inline_task*/
+  int n;
+  int m;
+  void'($value$plusargs("ROUNDS=%d", cut_rounds));
+  for (int i = 0; i < NUM_MODULES; i++) cut_miss_expected[i] = 0;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  tr_mode[0] = TR_SAT;
+  set_fc_rates(0.0, 0.1, 0.0, 0.0);
+  fc_p_link_reset = 0.2;
+  fc_no_bcr = 1;
+  set_state('0, '0);
+  orbit_setup(CUT_ORBIT);
+  run_xings(10);
+  n = 0;
+  for (int round = 0; round < cut_rounds; round++) begin
+    for (int kind = 0; kind < CUT_KINDS; kind++) begin
+      m = lcg_range(rng, 0, NUM_MODULES - 1);
+      if (kind >= CUT_CLEAR_WAIT) cut_clear(n, kind, m);
+      else cut_commit(n, kind, m);
+      n++;
+      run_xings(lcg_range(rng, 2, 12));
+    end
+  end
+  $display("FIGURE %s: %0d forced phases (commit in CHECKING, SWAP, COPY, RETURN; module clear in its wait and rows%s), every frame from crossing 6 of each new lock and every register read against the model",
+           test_name, n, pick(cut_miss, "; missing beats in the cut crossings", ""));
+endtask
+
+task automatic run_restart_ctx();
+  /*verilator no_inline_task*/
+  cut_miss = test_name == "restart_miss";
+  start(CTX_POSITIVE, 2, FC_IDLE);
+  test_restart_ctx();
+  finish_test();
 endtask
 
 task automatic run_phase_restart();

@@ -121,6 +121,7 @@ module tb_top;
   real fc_p_invalid = 0.0;
   real fc_p_offphase = 0.0;
   real fc_p_link_reset = 0.15;  // share of LINK_RESET among random commands
+  bit fc_no_bcr = 0;  // random commands without BCR, so BC follows ORBIT_LEN from each lock
   int fc_off_cur = -1;
   bit fc_off_all = 0;  // strobe on every phase 1..9 (counter saturation)
   int n_fc_invalid = 0;
@@ -664,6 +665,7 @@ module tb_top;
     if (r < fc_p_cmd) begin
       if (lcg_real(rng) < fc_p_link_reset) return int'(FC_LINK_RESET);
       pick = lcg_range(rng, 0, 2);
+      if (fc_no_bcr && pick == 0) pick = 1;
       return (pick == 0) ? int'(FC_BCR) : (pick == 1) ? int'(FC_RESYNC) : int'(FC_TEST);
     end
     return int'(FC_IDLE);
@@ -1222,6 +1224,7 @@ module tb_top;
     else if (ctx_cov_test_known(test_name)) run_ctx_cov_test(test_name);  // in tb_tests_ctx_cov.svh
 `ifndef TB_FC_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
+    else if (test_name == "restart_ctx" || test_name == "restart_miss") run_restart_ctx();  // in tb_tests_phase.svh
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
 `ifndef TB_FC_NETLIST
