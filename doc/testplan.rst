@@ -263,9 +263,23 @@ phase_restart  both   six restarts under mixed traffic, modules 0 and N-1 satura
                       VOTER_MISMATCH_CNT, ERR_CODE against the model; end-of-test sweep. Figure:
                       forced cycle to the end of the first frame compared. In the list: small
                       seed 1, large seed 101. ``+RESTART_PHASE=p`` forces every restart on
-                      phase p (run outside the list on phases 1 and 9). Not run: a restart in
-                      CHECKING or SWAP..RETURN, in a module clear's wait, with missing beats in
-                      the cut crossing
+                      phase p (run outside the list on phases 1 and 9)
+restart_ctx    both   twice each: a commit cut in CHECKING (COMMIT's edge to the result's), SWAP,
+                      COPY, RETURN (half in the zeroing crossing) and a module clear cut in its
+                      wait and in its rows (Timing, Phase restart, cut work), forced cycle drawn
+                      in the state's cycles, ORBIT_LEN 8 and no BCR. After each relock CTX_STATUS
+                      and a word of the bank at work read in every crossing up to 8 (6 for a
+                      clear), then the commit polled to IDLE or the clear to CLEAR_DONE, all 180
+                      words of the target and staging (or of the cleared bank), ERR_CODE and
+                      STAGE_CRC: every read and every frame from crossing 6 of each new lock
+                      against the model; RESULT COMMITTED (CHECKING: SWAP at step 8 of the new
+                      lock), CLEAR_DONE with CLEAR_BANK, the words and the watchdog registers
+                      against the specification. In the list: small seeds 1..3 (3 a known
+                      failure), large seed 101
+restart_miss   both   restart_ctx with one module's arrival missing beats in each cut crossing not
+                      forced on phase 0: FRAME_ERR_CNT against the specification (counted when a
+                      beat before the forced cycle is missing) and the model. In the list: small
+                      seed 1, large seed 101; a known failure
 random_wide    both   random with the WIDE context in every bank; figure: share of latents >= 32
                       and the histogram in quarters of 0..63 (every latent of the packets sent,
                       from the model); fails if none reaches 48..63
@@ -565,7 +579,8 @@ fairness                                               scheduled commands and wi
                                                        is about 2,000 crossings)
 accuracy                                   backdoor    bulk calibration (48 CAL words a module)
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
-phase_restart                              backdoor    reads and commands placed between restarts
+phase_restart, restart_ctx, restart_miss   backdoor    reads and commands placed between restarts
+                                                       and timed to the cut work
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

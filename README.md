@@ -117,8 +117,11 @@ Not yet built or not yet run:
 - `make test-long` (the large build through the I2C pins) not run to the end: i2c_regs and
   i2c_ops_clear were stopped with no error, i2c_ops did not start (Sign-off figures, Tests and
   targets); the large build's other tests use the register-bus backdoor.
-- Phase restart in CHECKING, SWAP..RETURN, a module clear's wait, or with missing beats in the cut
-  crossing: not run.
+- Phase restart in the commit and clear FSMs: `restart_ctx` (a commit cut in CHECKING, SWAP,
+  COPY, RETURN, a module clear in its wait and its rows) and `restart_miss` (the same with
+  missing beats in the cut crossing) run on the small build only (no large-bench slot); two
+  known failures below. Not run: a force on the check pass's last row, upsets in the unlocked
+  cycles (the model runs the rest of the forced crossing as the unlocked time).
 - Formal: commit_check does not close, so SWAP after a passing check stands on assume-guarantee;
   CRC linearity is by construction, not tool-proved; ctx_check_row_pairs and ctx_check_ref are
   undecided; first-frame checks not rerun; pack_lane rests on two harness lemmas (Sign-off
@@ -128,8 +131,10 @@ Not yet built or not yet run:
 - Coverage: 16 cover bins neither hit nor excluded (5 cross bins that can occur, 11 I2C checker
   covers the pin traffic does not reach), a listed miss after two attempts (488 open before).
 
-Failing tests (`dv/tests/known_fail.txt`): none (those found and fixed: Sign-off figures, Tests
-and targets).
+Failing tests (`dv/tests/known_fail.txt`): `restart_ctx` small seed 3 (a module clear cut in its
+wait starts at step 0 of the new lock, not at its counted step), `restart_miss` (a missing beat
+of the cut arrival is counted only when the force is on phase 9); those found and fixed: Sign-off
+figures, Tests and targets.
 
 Missed or unmeasured targets:
 - CI time: 37.8 minutes on 8 cores (aim: half an hour), the second attempt (54 minutes before);
@@ -153,7 +158,7 @@ Weaknesses found:
   or clear and mask the bits the specification leaves open.
 - Left open by the specification, so by the model's reads: the TRAIN_LEN of a window it is written
   in (model: the window's start), the trip crossing's frame (the design trains it), TRAIN_DROP_CNT
-  of a training frame at a phase force, a clear, CHECKING or COPY across a phase restart.
+  of a training frame at a phase force.
 - `a_copy_equal` compares raw codewords: a single-bit upset in the target's bank or staging
   between COPY and RETURN, which the specification allows, fires it; tests keep flips out of it.
 - Before this landing's model fixes, a module CLEAR on phase 0 after a QUARANTINE was refused by
