@@ -218,8 +218,8 @@ task automatic cut_restart(input int n, input int c, output int mm);
   orb_len = CUT_ORBIT;
 endtask
 
-// CTX_STATUS and word w of bank b read on a drawn phase of crossings 1..last of the new lock,
-// where the cut work runs again (compared with the model).
+// CTX_STATUS and a drawn word of bank b, read on a drawn phase of crossings 1..last of the new
+// lock, where the cut work runs again (compared with the model).
 task automatic cut_watch(input int last, input int b);
   /*verilator no_inline_task*/
   int unsigned v;
