@@ -1700,8 +1700,9 @@ static void commit_transition(int k, int t) {
           add_window(W_HELD, k, m);
         }
       }
-      if (st->state == CS_RETURN && st->zero_started && !clear_busy()) {
-        st->state = CS_IDLE;  /* the first step with the zeroing done */
+      /* the first step with the zeroing done, also when this step's command starts a clear */
+      if (st->state == CS_RETURN && st->zero_started && st->eng.busy_kind != CL_RETURN) {
+        st->state = CS_IDLE;
         set_result(st->poison_swapped ? (int)ERR_POISON_SWAPPED : (int)RESULT_COMMITTED, k);
         st->commit_target = -1;
         if (st->zero_held) close_windows(W_HELD, k);
