@@ -357,6 +357,12 @@ ctx_clear_scrub     small  20 staging and 40 module-bank clears with a flip into
 ctx_clear_offset    small  review finding 3: CLEAR of a module bank at crossing offsets 0..8
                            after its QUARANTINE; CLEAR of staging 0..16 crossings after a SWAP
                            (held by the settle rule until IDLE); frames unchanged
+ctx_clear_phase     small  CLEAR of a quarantined module bank requested on every phase 0..9, one
+                           and two crossings after its QUARANTINE (requested on phase 4 and on
+                           phase 9), in IDLE; and on every phase of crossings j + 1 .. j + 9 of
+                           a commit to another module, QUARANTINE on phase 4 of the crossing
+                           before (the RETURN steps' phase 0 among them); every answer against
+                           the model, held requests (settle rule) counted
 ctx_reset           both   review finding 4: random codewords in every bank and random state
                            copies at reset, three times: counters 0, ERR_STATUS 0, alarm_o low
                            for 50 crossings, CTX_STATUS 0, all quarantined, banks read 0
@@ -574,9 +580,9 @@ write                 a_wr_req_once, a_req_stray, a_wr_ack_rsp,       i2c_config
                       ALIGN_DELAY write answered by the refusal
                       rules)
 nothing left after a  ``trl_ctx_checker``: a_clear_not_early,         ctx_ops, ctx_clear_scrub,
-clear                 a_clear_rows_on_time, a_clear_done_zero,        ctx_clear_offset, ctx_stage_keep,
-                      a_clear_fsm_done_zero, a_stage_zeroes,          ctx_reset, i2c_ops_clear
-                      a_return_zeroes, a_copy_equal
+clear                 a_clear_rows_on_time, a_clear_done_zero,        ctx_clear_offset, ctx_clear_phase,
+                      a_clear_fsm_done_zero, a_stage_zeroes,          ctx_stage_keep, ctx_reset,
+                      a_return_zeroes, a_copy_equal                   i2c_ops_clear
 correct error codes   ``trl_ctx_checker``: a_commit_code,             regs, regs_phase9, i2c_regs,
                       a_ctx_write_answer, a_status_result;            i2c_partial, i2c_wdog,
                       ``trl_i2c_checker``: a_refusal_code,            ctx_read_refused,

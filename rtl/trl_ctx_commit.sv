@@ -151,6 +151,7 @@ module trl_ctx_commit
   logic          [      CTX_OP_BITS-1:0] req_op;
   logic          [     CTX_ARG_BITS-1:0] req_arg;
   logic                                  busy_now;
+  logic                                  zero_start;
 
   assign apply = step_i && cmd_q.valid;
 
@@ -259,10 +260,16 @@ module trl_ctx_commit
   end
 
   // ---------------------------------------------------------------- acceptance (request cycle)
-  assign req_op   = cmd_req_i[CTX_OP_BITS-1:0];
-  assign req_arg  = cmd_req_i[CTX_ARG_LSB+:CTX_ARG_BITS];
-  // A clear starting at this step is busy; one may start at any step of RETURN, counted busy too.
-  assign busy_now = clear_busy_i || clr_start_c || (step_i && (st_q == CS_RETURN));
+  assign req_op = cmd_req_i[CTX_OP_BITS-1:0];
+  assign req_arg = cmd_req_i[CTX_ARG_LSB+:CTX_ARG_BITS];
+  // RETURN's staging zeroing starts at this step (the FSM's own transition; the watchdog wins).
+  assign zero_start = step_i && !moved && (st_q == CS_RETURN) && flags_q.seq_ok
+      && !flags_q.zero_started && (n_step >= ZERO_STEP) && (n_step < WDOG_SEQ) && clear_free_i
+      && !clr_start_c;
+
+  // A clear starting at this step is busy; a RETURN step that starts no zeroing leaves the
+  // engine free (Commands: a request on phase 0 is checked with the step applied).
+  assign busy_now = clear_busy_i || clr_start_c || zero_start;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // CTX_CMD bits other than op and arg are ignored.
@@ -338,16 +345,16 @@ module trl_ctx_commit
   assign n_step = (cnt_q == CNT_MAX) ? CNT_MAX : cnt_q + CNT_BITS_X'(1);
 
   always_comb begin
-    st_d       = st_c;
-    flags_d    = flags_q;
-    crc_d      = crc_c;
-    result_d   = result_c;
-    evt_d      = evt_c;
-    quar_d     = quar_c;
-    sel_d      = sel_staging_i;
-    tv_d       = tv_c;
-    tgt_d      = tgt_c;
-    clr_start  = clr_start_c;
+    st_d      = st_c;
+    flags_d   = flags_q;
+    crc_d     = crc_c;
+    result_d  = result_c;
+    evt_d     = evt_c;
+    quar_d    = quar_c;
+    sel_d     = sel_staging_i;
+    tv_d      = tv_c;
+    tgt_d     = tgt_c;
+    clr_start = clr_start_c;
 
     if (step_i) begin
       // the FSM's own transition for crossing k, unless the command moved it
@@ -416,8 +423,7 @@ module trl_ctx_commit
               tv_d             = 1'b0;
               result_d         = RESULT_WATCHDOG;
               evt_d.wdog_trip  = 1'b1;
-            end else if ((st_q == CS_RETURN) && flags_q.seq_ok && !flags_q.zero_started
-                         && (n_step >= ZERO_STEP) && clear_free_i && !clr_start) begin
+            end else if (zero_start) begin
               clr_start            = 1'b1;
               flags_d.zero_started = 1'b1;
             end

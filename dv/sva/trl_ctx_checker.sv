@@ -1292,7 +1292,11 @@ module trl_ctx_checker
             (!clr_trk_q && !stg_trk_q))
           clear_sure_q <= 1'b0;
         if (step_now && clear_unsure_q != '0) clear_unsure_q <= clear_unsure_q - 1'b1;
-        if ((st == CS_RETURN || st_q == CS_RETURN) && clear_unsure_q < CNT_BITS_X'(2))
+        // RETURN's staging zeroing starts at step j + 8 at the earliest (the step edge ending
+        // RETURN's cycle 30) or later behind a module clear: open from there until after RETURN
+        if (((st == CS_RETURN && (run_len >= RUN_BITS'(3 * CYCLES_PER_XING - 1) || tainted_q ||
+              run_rs_q || st_forced)) || (st_q == CS_RETURN && st != CS_RETURN)) &&
+            clear_unsure_q < CNT_BITS_X'(2))
           clear_unsure_q <= CNT_BITS_X'(2);
         if (clr_forced) clear_unsure_q <= CNT_BITS_X'(FORCE_UNSURE_XINGS);
       end

@@ -1369,6 +1369,67 @@ task automatic test_ctx_clear_offset();
   $display("FIGURE ctx_clear_offset: %0d CLEARs accepted, %0d refused", n_accepted, n_refused);
 endtask
 
+// CLEAR of a module bank requested on every phase 0..9 at crossing offsets after its QUARANTINE
+// (requested on phase 4 and on phase 9): in IDLE, and in SWAP .. RETURN of a commit to another
+// module (the RETURN steps' phase 0 among them). Each answer against the model; a request the
+// settle rule holds lands later and is counted.
+task automatic test_ctx_clear_phase();
+  /*verilator no_inline_task*/
+  int unsigned img[CTX_IMAGE_WORDS];
+  int unsigned v;
+  int m;
+  int y;
+  int k;
+  int j;
+  int f;
+  int n_busy;
+  int n_accepted;
+  int n_refused;
+  int n_held;
+  reg_op op;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_state('0, '0);
+  orbit_setup(20);
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  y = (m + 1) % NUM_MODULES;
+  n_accepted = 0;
+  n_refused = 0;
+  n_held = 0;
+  for (int c = 0; c < 40; c++) begin
+    ctx_cmd_at(xing + 1, (c < 20) ? 4 : 9, CTX_OP_QUARANTINE, m, 0, op);
+    f = step_of(op);
+    ctx_cmd_at(f + 1 + (c / 10) % 2, c % 10, CTX_OP_CLEAR, m, -1, op);
+    if (op.req_xing != f + 1 + (c / 10) % 2 || op.req_phase != c % 10) n_held++;
+    if (op.rsp_ok) begin
+      n_accepted++;
+      poll_clear_done(step_of(op), 10, v, n_busy);
+    end else n_refused++;
+    reload_bank(m);
+    release_module(m);
+    run_xings(2);
+  end
+  // d crossings after the SWAP to y, QUARANTINE m on (j + d - 1, 4), CLEAR m on (j + d, p)
+  for (int d = 1; d <= 9; d++) begin
+    for (int p = 0; p < CYCLES_PER_XING; p++) begin
+      make_image(32'h3a00 + 16 * d + p, -1, img);
+      stage_open(y);
+      stage_fill(img, 0);
+      commit_at(y, commit_xing_for(1), k, j);
+      ctx_cmd_at(j + d - 1, 4, CTX_OP_QUARANTINE, m, 0, op);
+      ctx_cmd_at(j + d, p, CTX_OP_CLEAR, m, -1, op);
+      if (op.req_xing != j + d || op.req_phase != p) n_held++;
+      if (op.rsp_ok) n_accepted++;
+      else n_refused++;
+      if (trace_reg)
+        $display("CLEAR %0d requested (%0d, %0d), SWAP at %0d: %s", m, op.req_xing, op.req_phase,
+                 j, pick(op.rsp_ok, "accepted", "refused"));
+      commit_finish(y, k, j, CTX_RESULT_COMMITTED, "ctx_clear_phase");
+    end
+  end
+  $display("FIGURE ctx_clear_phase: %0d CLEARs accepted, %0d refused, %0d held by the settle rule",
+           n_accepted, n_refused, n_held);
+endtask
+
 // ================================================================ review finding 4
 // Reset from a random state: every bank word and the commit, clear and module state copies
 // randomised by backdoor at the reset. After the post-reset clear: every counter 0, ERR_STATUS
@@ -1854,7 +1915,8 @@ function automatic bit ctx_test_known(input string name);
   case (name)
     "ctx_ops", "ctx_swap_same", "ctx_swap_new", "ctx_upset_single", "ctx_upset_double",
         "ctx_isolation", "ctx_commit_resync", "ctx_upset_staging", "ctx_sat_quar",
-        "ctx_bcr_armed", "ctx_clear_scrub", "ctx_clear_offset", "ctx_reset", "ctx_requar",
+        "ctx_bcr_armed", "ctx_clear_scrub", "ctx_clear_offset", "ctx_clear_phase",
+        "ctx_reset", "ctx_requar",
         "ctx_abort_quar", "ctx_wdog", "ctx_wdog_force", "ctx_stage_keep", "ctx_abort_armed",
         "ctx_read_reserved", "cover_ctx":
     return 1;
@@ -1885,6 +1947,7 @@ task automatic run_ctx_test(input string name);
     "ctx_bcr_armed": test_ctx_bcr_armed();
     "ctx_clear_scrub": test_ctx_clear_scrub();
     "ctx_clear_offset": test_ctx_clear_offset();
+    "ctx_clear_phase": test_ctx_clear_phase();
     "ctx_reset": test_ctx_reset();
     "ctx_requar": test_ctx_requar();
     "ctx_abort_quar": test_ctx_abort_quar();
