@@ -738,6 +738,9 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   i = 0..2, N bits each, bit m for module m; write all three copies;
 * a bank load is seen by the frames in flight: tests quarantine the module, wait 6 crossings,
   load, and release it no earlier than the next crossing;
+* a bank load or flip is a deposit into the array, not a write: a scrub write-back already under
+  way (its row read before the deposit) writes its corrected old word over the deposited one, at
+  the end of the cycle after the word's presentation;
 * commit target: ``trl_top.u_ctx.u_commit_target.copy_q[i]``, i = 0..2, {valid, module}; write
   all three copies. The commit FSM loads the target and the module-state registers only when it
   changes them (commands, SWAP, RETURN, automatic quarantine), so a backdoor value stands until

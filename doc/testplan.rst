@@ -363,6 +363,10 @@ ctx_clear_phase     small  CLEAR of a quarantined module bank requested on every
                            a commit to another module, QUARANTINE on phase 4 of the crossing
                            before (the RETURN steps' phase 0 among them); every answer against
                            the model, held requests (settle rule) counted
+ctx_load_scrub      small  LOADING: a single-bit flip into staging row r seen by its read at the
+                           end of (x, r), a new image loaded by backdoor 1..4 cycles later (the
+                           pending write-back of the old word wins for 1..3); staging word and
+                           CORR_CNT against the model, then the word rewritten and committed
 ctx_reset           both   review finding 4: random codewords in every bank and random state
                            copies at reset, three times: counters 0, ERR_STATUS 0, alarm_o low
                            for 50 crossings, CTX_STATUS 0, all quarantined, banks read 0
@@ -416,7 +420,8 @@ ctx_cov_wdog        small  two copies of ``u_clear.u_state`` forced to no state 
 cover_walk          small  commit FSM walked through every state by commands (some refused,
                            staging by backdoor), target quarantined after half the SWAPs, module
                            clears in CHECKING and later states, quarantine profiles (none, some,
-                           all) set while IDLE, a single-bit flip in half the crossings, CTRL,
+                           all) set while IDLE, a single-bit flip in half the crossings (into
+                           staging in LOADING too), CTRL,
                            TEST_PATTERN, ORBIT_LEN (short, long with BCR boundaries) and
                            TRAIN_LEN 0..6 changed while IDLE; each crossing's fast command the
                            class whose predicted bins of both crosses this run has hit least

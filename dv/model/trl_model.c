@@ -1278,18 +1278,18 @@ static void add_deposit(int t, int bank, int word, unsigned long long mask, cons
   }
 }
 
-void trl_model_bank_load_at(int xing, int bank, const unsigned int *data) {
+void trl_model_bank_load_at(int xing, int phase, int bank, const unsigned int *data) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules) return;
   if (model.locked) xing = ix(xing);
   if (model.locked) warn_late("bank load", xing);
-  int t = (!model.locked && xing <= 0) ? -1 : 10 * xing;
+  int t = (!model.locked && xing <= 0) ? -1 : 10 * xing + phase;
   add_deposit(t, bank, -1, 0, data, 1);
 }
 
 void trl_model_bank_load(int bank, const unsigned int *data) {
   ensure_ready();
-  trl_model_bank_load_at(model.locked ? model.newest - model.epoch : -1, bank, data);
+  trl_model_bank_load_at(model.locked ? model.newest - model.epoch : -1, 0, bank, data);
 }
 
 void trl_model_bank_flip_at(int xing, int phase, int bank, int word, unsigned long long mask39) {

@@ -60,8 +60,8 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata);
 void trl_model_i2c_event(int xing, int phase, int slack, int code, int addr);
 
 /* Test access: bank b (0..N-1 own, N staging) holds these 180 data words from now on
- * (codewords as the SECDED encoder gives them): trl_model_bank_load_at(newest crossing given),
- * before the lock part of the state at crossing 0. */
+ * (codewords as the SECDED encoder gives them): trl_model_bank_load_at(newest crossing given,
+ * phase 0), before the lock part of the state at crossing 0. */
 void trl_model_bank_load(int bank, const unsigned int *data);
 /* Test access: flip codeword bits of bank b, word index 18 r + w (bit 0..38 of {check, data}),
  * at crossing resolution: the same as trl_model_bank_flip_at(xing, 0, ...) (if the model has
@@ -105,9 +105,10 @@ unsigned int trl_model_image_crc(const unsigned int *data);
 
 /* ---- additions (not used by the first testbench) ---- */
 
-/* Bank b holds these 180 data words from cycle (xing, 0) on (a backdoor deposit; frames from
- * xing - 1 on read them whole); earlier flips of the bank are overwritten. */
-void trl_model_bank_load_at(int xing, int bank, const unsigned int *data);
+/* Bank b holds these 180 data words from cycle (xing, phase) on, a backdoor deposit seen by the
+ * read at the end of that cycle, like a flip: earlier flips of the bank are overwritten, and a
+ * scrub write-back already under way (its row read before the deposit) writes its word over it. */
+void trl_model_bank_load_at(int xing, int phase, int bank, const unsigned int *data);
 /* Module named as target by the commit state from aligned crossing xing on; -1 (after reset)
  * names none, so no frame reads the staging bank until a test sets it. */
 void trl_model_commit_target(int xing, int module);

@@ -1642,6 +1642,21 @@ static void test_ctx_scrub(void) {
   trl_model_bank_flip_at(17, 9, STAGING, 18 * 9 + 2, 1ULL << 20);  /* read (17, 9), wb (18, 2) */
   check(rd(20, 0, A_CORR_CNT(STAGING)) == 1 && rd(20, 1, A_STAGE_WIN(18 * 9 + 2)) == 0xABCu,
         "word written since its read: no write-back");
+
+  /* a backdoor load is no write (Test access): the write-back of a read before it wins */
+  static unsigned img[180];
+  for (int w = 0; w < 180; w++) img[w] = 0x100u + (unsigned)w;
+  cx_to(22);
+  trl_model_bank_flip_at(22, 4, STAGING, 18 * 4 + 6, 1ULL << 2);  /* read (22, 4), wb (22, 7) */
+  trl_model_bank_load_at(22, 6, STAGING, img);
+  check(rd(23, 5, A_STAGE_WIN(18 * 4 + 6)) == 0 &&
+            rd(23, 6, A_STAGE_WIN(18 * 4 + 5)) == 0x100u + 77u,
+        "load before a pending write-back: the old word written over it");
+  cx_to(24);
+  trl_model_bank_flip_at(24, 4, STAGING, 18 * 4 + 7, 1ULL << 2);  /* wb (24, 7) */
+  trl_model_bank_load_at(24, 8, STAGING, img);
+  check(rd(26, 2, A_STAGE_WIN(18 * 4 + 7)) == 0x100u + 79u && rd(26, 3, A_CORR_CNT(STAGING)) == 3,
+        "load after the write-back: the loaded word stays");
 }
 
 /* ARMED watchdog: BCR keeps BC off 0. */

@@ -72,6 +72,7 @@ import "DPI-C" function int trl_model_secded_check(input int unsigned data);
 import "DPI-C" function int unsigned trl_model_image_crc(input int unsigned data[CTX_IMAGE_WORDS]);
 import "DPI-C" function void trl_model_bank_load_at(
   input int xing,
+  input int phase,
   input int bank,
   input int unsigned data[CTX_IMAGE_WORDS]
 );

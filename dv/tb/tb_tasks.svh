@@ -84,7 +84,8 @@ task automatic lock(input int code);
   tick();
 endtask
 
-// Context backdoor: every codeword of bank b, and the same data words to the model.
+// Context backdoor: every codeword of bank b, and the same data words to the model. The deposit
+// lands in the cycle before (xing, phase), as a flip's does; the model is told that cycle.
 task automatic bank_load(input int b, input int unsigned img[CTX_IMAGE_WORDS]);
   /*verilator no_inline_task*/
   for (int i = 0; i < CTX_IMAGE_WORDS; i++) begin
@@ -93,7 +94,10 @@ task automatic bank_load(input int b, input int unsigned img[CTX_IMAGE_WORDS]);
   bd_bank = b;
   bd_flip = 0;
   bd_req_id++;
-  trl_model_bank_load(b, img);
+  if (locked)
+    trl_model_bank_load_at((phase == 0) ? xing - 1 : xing,
+                           (phase == 0) ? CYCLES_PER_XING - 1 : phase - 1, b, img);
+  else trl_model_bank_load(b, img);
   for (int i = 0; i < CTX_IMAGE_WORDS; i++) bank_img[b][i] = img[i];
   tick();
 endtask

@@ -1430,6 +1430,57 @@ task automatic test_ctx_clear_phase();
            n_accepted, n_refused, n_held);
 endtask
 
+// Backdoor staging loads against a pending scrub write-back (Test access): in LOADING a
+// single-bit flip into staging row r, whose read at the end of (x, r) sees it, then a new image
+// loaded 1..4 cycles later; the write-back of that read writes the old word over the loaded one
+// when the load lands before it. Staging word and CORR_CNT against the model; the word then
+// rewritten over the bus and the image committed.
+task automatic test_ctx_load_scrub();
+  /*verilator no_inline_task*/
+  int unsigned img[CTX_IMAGE_WORDS];
+  int unsigned old_img[CTX_IMAGE_WORDS];
+  int unsigned v;
+  int m;
+  int r;
+  int w;
+  int x;
+  int k;
+  int j;
+  int lag;
+  int n_old;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_state('0, '0);
+  orbit_setup(20);
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  n_old = 0;
+  for (int c = 0; c < 12; c++) begin
+    lag = c % 4 + 1;
+    stage_open(m);
+    make_image(32'h3b00 + c, -1, old_img);
+    bank_load(STAGING_BANK, old_img);
+    run_xings(2);
+    r = lcg_range(rng, 0, CTX_ROWS - 1);
+    w = CTX_WORDS * r + lcg_range(rng, 0, CTX_WORDS - 1);
+    x = xing + 1;
+    run_to(x, r + 1);
+    bank_flip(STAGING_BANK, w, CODEWORD_BITS'(1) << lcg_range(rng, 0, CODEWORD_BITS - 1));
+    repeat (lag - 1) tick();
+    make_image(32'h3c00 + c, -1, img);
+    bank_load(STAGING_BANK, img);
+    run_xings(2);
+    read_window(STAGING_BANK, w, v);
+    if (v != img[w]) n_old++;
+    $display("FIGURE ctx_load_scrub: flip into word %0d (row %0d) at (%0d, %0d), load %0d cycles later: %s word",
+             w, r, x, r, lag, pick(v == img[w], "loaded", "old"));
+    reg_read(REG_CORR_CNT + 4 * STAGING_BANK, v, 0);
+    reg_write(REG_STAGE_WIN + 4 * w, img[w], 0);
+    reg_write(REG_STAGE_CRC, trl_model_image_crc(img), 0);
+    commit_at(m, commit_xing_for(1), k, j);
+    commit_finish(m, k, j, CTX_RESULT_COMMITTED, "ctx_load_scrub");
+  end
+  $display("FIGURE ctx_load_scrub: %0d of 12 loads overwritten by the pending write-back", n_old);
+endtask
+
 // ================================================================ review finding 4
 // Reset from a random state: every bank word and the commit, clear and module state copies
 // randomised by backdoor at the reset. After the post-reset clear: every counter 0, ERR_STATUS
@@ -1916,7 +1967,7 @@ function automatic bit ctx_test_known(input string name);
     "ctx_ops", "ctx_swap_same", "ctx_swap_new", "ctx_upset_single", "ctx_upset_double",
         "ctx_isolation", "ctx_commit_resync", "ctx_upset_staging", "ctx_sat_quar",
         "ctx_bcr_armed", "ctx_clear_scrub", "ctx_clear_offset", "ctx_clear_phase",
-        "ctx_reset", "ctx_requar",
+        "ctx_load_scrub", "ctx_reset", "ctx_requar",
         "ctx_abort_quar", "ctx_wdog", "ctx_wdog_force", "ctx_stage_keep", "ctx_abort_armed",
         "ctx_read_reserved", "cover_ctx":
     return 1;
@@ -1948,6 +1999,7 @@ task automatic run_ctx_test(input string name);
     "ctx_clear_scrub": test_ctx_clear_scrub();
     "ctx_clear_offset": test_ctx_clear_offset();
     "ctx_clear_phase": test_ctx_clear_phase();
+    "ctx_load_scrub": test_ctx_load_scrub();
     "ctx_reset": test_ctx_reset();
     "ctx_requar": test_ctx_requar();
     "ctx_abort_quar": test_ctx_abort_quar();
