@@ -421,7 +421,7 @@ cover_walk          small  commit FSM walked through every state by commands (so
                            staging by backdoor), target quarantined after half the SWAPs, module
                            clears in CHECKING and later states, quarantine profiles (none, some,
                            all) set while IDLE, a single-bit flip in half the crossings (into
-                           staging in LOADING too), CTRL,
+                           staging in LOADING and around the COPY too), CTRL,
                            TEST_PATTERN, ORBIT_LEN (short, long with BCR boundaries) and
                            TRAIN_LEN 0..6 changed while IDLE; each crossing's fast command the
                            class whose predicted bins of both crosses this run has hit least
@@ -587,7 +587,10 @@ write                 a_wr_req_once, a_req_stray, a_wr_ack_rsp,       i2c_config
 nothing left after a  ``trl_ctx_checker``: a_clear_not_early,         ctx_ops, ctx_clear_scrub,
 clear                 a_clear_rows_on_time, a_clear_done_zero,        ctx_clear_offset, ctx_clear_phase,
                       a_clear_fsm_done_zero, a_stage_zeroes,          ctx_stage_keep, ctx_reset,
-                      a_return_zeroes, a_copy_equal                   i2c_ops_clear
+                      a_return_zeroes, a_copy_write (each copy row    i2c_ops_clear, cover_walk
+                      at the write port against staging as read),
+                      a_copy_equal (at RETURN, by decoded data,
+                      raw where uncorrectable)
 correct error codes   ``trl_ctx_checker``: a_commit_code,             regs, regs_phase9, i2c_regs,
                       a_ctx_write_answer, a_status_result;            i2c_partial, i2c_wdog,
                       ``trl_i2c_checker``: a_refusal_code,            ctx_read_refused,

@@ -1007,18 +1007,83 @@ module trl_ctx_checker
   c_stage_zeroed :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !settled) stg_due);
 
-  // COPY: at RETURN, the target's own bank equals the copy of staging.
+  // COPY: staging rows presented (j+4, 1) .. (j+5, 0) are written into m's bank a cycle later,
+  // row (phase - 3) mod 10 at the end of (j+4, 2) .. (j+5, 1), each word the copy of staging as
+  // read at the end of phase r (corrected data re-encoded, the raw codeword where uncorrectable).
+  // Compared at the write port, so an upset in either bank after the read does not matter.
+  typedef logic [CTX_WORDS-1:0][CODEWORD_BITS-1:0] code_row_t;
+  code_row_t stg_read_q[CTX_ROWS];  // staging row r as read at the end of phase r
+  logic [ROW_BITS-1:0] copy_row;
+  logic copy_wr_due;
+  logic [NUM_MODULES-1:0] copy_wr_bad;
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < CTX_WORDS; w++) begin
+      stg_read_q[rd_row_a][w] <=
+          trl_ctx.g_bank[STAGING_BANK].u_bank.mem_q[CTX_WORDS*int'(rd_row_a)+w];
+    end
+  end
+
+  assign copy_row = ROW_BITS'((int'(phase_i) + CTX_ROWS - 3) % CTX_ROWS);
+  assign copy_wr_due = st == CS_COPY && st_q == CS_COPY && !tainted_q && !run_rs_q &&
+      run_len >= RUN_BITS'(2) && run_len <= RUN_BITS'(CTX_ROWS + 1);
+
+  for (genvar b = 0; b < NUM_MODULES; b++) begin : g_copy_wr
+    logic bad;
+    always_comb begin
+      bad = 1'b0;
+      if (copy_wr_due && tgt == {1'b1, MODULE_IDX_BITS'(b)}) begin
+        if (!trl_ctx.g_bank[b].u_bank.wr_en_i || trl_ctx.g_bank[b].u_bank.wr_row_i != copy_row ||
+            trl_ctx.g_bank[b].u_bank.wr_mask_i != '1)
+          bad = 1'b1;
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          if (trl_ctx.g_bank[b].u_bank.wr_data_i[w] != copy_of(stg_read_q[copy_row][w])) bad = 1'b1;
+        end
+      end
+    end
+    assign copy_wr_bad[b] = bad;
+  end
+
+  a_copy_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !settled) copy_wr_bad == '0)
+  else $error("copy write into module %b's bank is not staging row %0d's copy", copy_wr_bad, copy_row);
+
+  // At RETURN the target's own bank holds the copy of staging as the copy read it: every word
+  // decodes to the copy's data, and a word uncorrectable when read is its raw codeword; the own
+  // bank may have taken a correctable upset since, and staging any upset.
+  code_row_t copy_src_q[CTX_ROWS];  // staging rows as the copy read them
+  logic [CTX_ROWS-1:0] copy_src_rows_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || st != CS_COPY) begin
+      copy_src_rows_q <= '0;
+    end else if (copy_wr_due) begin
+      copy_src_q[copy_row] <= stg_read_q[copy_row];
+      copy_src_rows_q[copy_row] <= 1'b1;
+    end
+  end
+
+  function automatic logic copy_differs(input logic [CODEWORD_BITS-1:0] own,
+                                        input logic [CODEWORD_BITS-1:0] src);
+    dec_t d_own;
+    dec_t d_src;
+    d_own = decode(own);
+    d_src = decode(src);
+    if (d_src.uncorr) return $countones(own ^ src) > 1;
+    return d_own.uncorr || d_own.data != d_src.data;
+  endfunction
+
   logic [NUM_MODULES-1:0] copy_bad;
   logic copy_due;
-  assign copy_due = enter_fsm && st == CS_RETURN && st_q == CS_COPY;
+  assign copy_due = enter_fsm && st == CS_RETURN && st_q == CS_COPY && copy_src_rows_q == '1;
   for (genvar b = 0; b < NUM_MODULES; b++) begin : g_copy
     logic bad;
     always_comb begin
       bad = 1'b0;
       if (copy_due && tgt == {1'b1, MODULE_IDX_BITS'(b)}) begin
         for (int i = 0; i < CTX_IMAGE_WORDS; i++) begin
-          if (trl_ctx.g_bank[b].u_bank.mem_q[i] != copy_of(
-                  trl_ctx.g_bank[STAGING_BANK].u_bank.mem_q[i]
+          if (copy_differs(
+                  trl_ctx.g_bank[b].u_bank.mem_q[i], copy_src_q[i/CTX_WORDS][i%CTX_WORDS]
               ))
             bad = 1'b1;
         end

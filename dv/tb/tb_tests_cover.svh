@@ -151,6 +151,7 @@ task automatic test_cover_walk();
   int n_swaps;
   int n_flips;
   int n_flips_loading;  // into staging in LOADING
+  int n_flips_copy;  // into staging or the target's bank, crossings j + 2 .. j + 6 of a SWAP at j
   int draw;
   bit long_orbit;
   bit clear_in_check;
@@ -175,6 +176,7 @@ task automatic test_cover_walk();
   n_swaps = 0;
   n_flips = 0;
   n_flips_loading = 0;
+  n_flips_copy = 0;
   for (int i = 0; i < run_len; i++) begin
     run_to(xing + 1, 2);
     sts = trl_model_ctx_status_at(xing - 1);
@@ -206,12 +208,8 @@ task automatic test_cover_walk();
     walk_steer(xing + 1, sts, long_orbit);
     // single-bit flips: corrected frames in every state (own banks, staging now and then)
     b = (lcg_range(rng, 0, 7) == 0) ? STAGING_BANK : lcg_range(rng, 0, NUM_MODULES - 1);
-    // none into staging or the target's bank around the COPY (a_copy_equal compares codewords);
     // into staging in LOADING too (a staging load in the next cycle may lose the flipped word to
-    // the pending write-back, Test access)
-    if (walk_swap_j >= 0 && xing - walk_swap_j >= 2 && xing - walk_swap_j <= 6 &&
-        (b == STAGING_BANK || b == tgt))
-      b = -1;
+    // the pending write-back, Test access) and around the COPY (the copy checks allow upsets)
     if (b >= 0 && lcg_range(rng, 0, 1) == 0) begin
       w = lcg_range(rng, 0, CTX_IMAGE_WORDS - 1);
       bit_idx = lcg_range(rng, 0, CODEWORD_BITS - 1);
@@ -230,6 +228,9 @@ task automatic test_cover_walk();
       bank_flip(b, w, CODEWORD_BITS'(1) << bit_idx);
       n_flips++;
       if (cs == int'(CS_LOADING) && b == STAGING_BANK) n_flips_loading++;
+      if (walk_swap_j >= 0 && xing - walk_swap_j >= 2 && xing - walk_swap_j <= 6 &&
+          (b == STAGING_BANK || b == tgt))
+        n_flips_copy++;
     end
     if (reg_q.size() != 0 || reg_cur != null) continue;
     draw = lcg_range(rng, 0, 99);
@@ -325,8 +326,8 @@ task automatic test_cover_walk();
     endcase
   end
   $display(
-      "FIGURE cover_walk: %0d commits, %0d swaps (%0d with a poisoned staging word), %0d flips over %0d crossings (%0d into staging in LOADING)",
-      n_commits, n_swaps, n_poison, n_flips, run_len, n_flips_loading);
+      "FIGURE cover_walk: %0d commits, %0d swaps (%0d with a poisoned staging word), %0d flips over %0d crossings (%0d into staging in LOADING, %0d into staging or the target around the COPY)",
+      n_commits, n_swaps, n_poison, n_flips, run_len, n_flips_loading, n_flips_copy);
 endtask
 
 task automatic run_cover_test(input string name);
