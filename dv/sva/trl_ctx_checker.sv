@@ -746,6 +746,7 @@ module trl_ctx_checker
   logic [CTX_ROWS-1:0] clr_rows_q;  // rows of its bank seen zero since the step
   logic clr_zero_once_q;
   logic [7:0] clr_pre_q;  // clear FSM state at the step
+  logic [7:0] clr_state_step_q;  // clear FSM state in the cycle of the last step
   logic clr_departed_q;
   logic clr_fsm_seen_q;  // its first return checked (later ones are other zeroings)
   logic clr_back;
@@ -807,6 +808,8 @@ module trl_ctx_checker
     end
   end
 
+  always_ff @(posedge clk_i) if (step_now) clr_state_step_q <= clr_state;
+
   assign clr_back = clr_trk_q && clr_step_q && clr_departed_q && !clr_fsm_seen_q && !clr_forced &&
       clr_state == clr_pre_q;
   assign stg_due = stg_trk_q && step_now && stg_xings_q == 2'd1;  // (k+2, 0): rows at (k+1, r)
@@ -832,7 +835,8 @@ module trl_ctx_checker
         clr_step_q <= 1'b1;
         clr_rows_q <= '0;
         clr_zero_once_q <= 1'b0;
-        clr_pre_q <= clr_state;
+        // a command answered after its step is applied late: the state of the step's cycle
+        clr_pre_q <= step_now ? clr_state : clr_state_step_q;
         clr_departed_q <= 1'b0;
         clr_fsm_seen_q <= 1'b0;
         clr_ever_q <= 1'b1;
