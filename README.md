@@ -485,7 +485,16 @@ and ERR_STATUS.REG clears act at once), `ctx_cov_poison` (model: POISON_SWAPPED 
 seen), `cover_walk` (model: row 8's parameter word is in both views), `phase_restart` small
 (trl_fc: a strobe judged by the phase shown on the next cycle, which a force on phase 1 changed)
 and large (trl_pack: a descriptor handed over on a phase forced on phase 9 was sent in crossing 1
-of the new lock and moved D and s).
+of the new lock and moved D and s), `ctx_clear_phase` (trl_ctx_commit: a module CLEAR requested
+on phase 0 of a RETURN step that starts no staging zeroing was refused as clear busy, the cause of
+the walk's earlier phase-0 disagreement, which the context checker now catches too; model: RETURN
+ended only with the clear engine free, not at the first step with the zeroing done, when that
+step's command started a module clear), `ctx_load_scrub` (model: a backdoor bank load took effect
+at phase 0 of the newest crossing, not on its cycle; Test access now rules that a scrub write-back
+under way writes its old word over a load). The copy checks compare what the specification
+requires: `a_copy_write` each copy row at the write port, `a_copy_equal` decoded data at RETURN,
+so upsets after the copy pass (a planted copy fault, one bit wrong in a word of each row or a row
+not copied, still fires them).
 
 Missed or unmeasured targets:
 - CI time: 37.8 minutes on 8 cores (aim: half an hour), the second attempt (54 minutes before);
@@ -512,16 +521,14 @@ Weaknesses found:
   trains (the design trains it), whether a training frame in flight at a phase force counts in
   TRAIN_DROP_CNT, and how a clear's rows, the CHECKING pass or the COPY continue across a phase
   restart; the model leaves these reads open.
-- `a_copy_equal` (context checker) compares raw codewords, so a single-bit upset in the target's
-  bank or staging between COPY and RETURN fires it although the specification allows it; the tests
-  keep their flips out of that window.
-- On a build before this landing's model fixes, a module CLEAR requested on phase 0 just after a
-  QUARANTINE was refused by the design and accepted by the model (cover_walk seed 1 crossing 373,
-  seed 2 crossing 627); the context checker did not fire and the cause is not found; the walk now
-  requests its commands on phases 2..6.
-- A backdoor staging load one cycle after a flip into staging races the scrub write-back, which
-  Test access does not rule on; one run read staging's CORR_CNT 0x9a against the model's 0xa0 with
-  such flips (not analysed); the walk does not flip staging while LOADING.
+- `cover_walk` requests its commands on phases 2..6 only; requests on phase 0 of a step's cycle
+  are run by the directed tests (`ctx_clear_phase`: module CLEAR on every phase 0..9 after a
+  QUARANTINE and in SWAP .. RETURN; `ctx_clear_offset`, `ctx_abort_armed`), not by the walk. A
+  scratch copy whose walk requests on a random phase 0..9 stopped on `a_clear_fsm_done_zero` in
+  seeds 3, 4, 6, 8 (the checker took the clear FSM's state after the step for a CLEAR answered
+  after its step; fixed); with the fix its seeds 1..10 pass, that walk is not in the list.
+- The copy checks (`a_copy_write` at the write port, `a_copy_equal` at RETURN) are skipped for a
+  COPY cut by a phase restart (no such run exists).
 - The units' assertions (bound checkers) are switched on only once reset has been applied; in
   simulation the context store's sequence and ownership properties pause after a backdoor write
   of the target or selects until IDLE, and the hand-over checkers pause across a phase restart
