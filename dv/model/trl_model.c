@@ -1299,18 +1299,18 @@ static void add_deposit(int t, int bank, int word, unsigned long long mask, cons
   }
 }
 
-void trl_model_bank_load_at(int xing, int bank, const unsigned int *data) {
+void trl_model_bank_load_at(int xing, int phase, int bank, const unsigned int *data) {
   ensure_ready();
   if (bank < 0 || bank > model.build.modules) return;
   if (model.locked) xing = ix(xing);
   if (model.locked) warn_late("bank load", xing);
-  int t = (!model.locked && xing <= 0) ? -1 : 10 * xing;
+  int t = (!model.locked && xing <= 0) ? -1 : 10 * xing + phase;
   add_deposit(t, bank, -1, 0, data, 1);
 }
 
 void trl_model_bank_load(int bank, const unsigned int *data) {
   ensure_ready();
-  trl_model_bank_load_at(model.locked ? model.newest - model.epoch : -1, bank, data);
+  trl_model_bank_load_at(model.locked ? model.newest - model.epoch : -1, 0, bank, data);
 }
 
 void trl_model_bank_flip_at(int xing, int phase, int bank, int word, unsigned long long mask39) {
@@ -1740,8 +1740,9 @@ static void commit_transition(int k, int t) {
           add_window(W_HELD, k, m);
         }
       }
-      if (st->state == CS_RETURN && st->zero_started && !clear_busy()) {
-        st->state = CS_IDLE;  /* the first step with the zeroing done */
+      /* the first step with the zeroing done, also when this step's command starts a clear */
+      if (st->state == CS_RETURN && st->zero_started && st->eng.busy_kind != CL_RETURN) {
+        st->state = CS_IDLE;
         set_result(st->poison_swapped ? (int)ERR_POISON_SWAPPED : (int)RESULT_COMMITTED, k);
         st->commit_target = -1;
         if (st->zero_held) close_windows(W_HELD, k);
