@@ -62,9 +62,50 @@ module trl_health
   logic [ERR_STATUS_BITS-1:0]                   err_status_d;
   logic                                         err_status_mm;
 
+  // ---------------------------------------------------------------- voter-mismatch alignment
+  // A unit's report arrives MM_LAT_* cycles after the cycle in which its copies differ (flops in
+  // its report path). Each joins the delay line at the stage of its latency, so every source
+  // reaches the counter MM_ALIGN_LAT cycles after the mismatch and a cycle with mismatches in
+  // several units counts once (Interface specification, Registers).
+  localparam int unsigned MM_LAT_OWN = 0;  // this unit's registers
+  localparam int unsigned MM_LAT_PACK = 0;  // trl_pack: its voters' flags, unregistered
+  localparam int unsigned MM_LAT_FC = 1;  // one flop in the unit
+  localparam int unsigned MM_LAT_IN = 1;  // one flop
+  localparam int unsigned MM_LAT_MAC = 1;  // one flop
+  localparam int unsigned MM_LAT_FMT = 1;  // one flop
+  localparam int unsigned MM_LAT_CTX = 1;  // one flop
+  localparam int unsigned MM_LAT_REGS = 2;  // register file and I2C target: two flops
+  localparam int unsigned MM_ALIGN_LAT = MM_LAT_REGS;  // the slowest source
+
+  logic [  MM_ALIGN_LAT:0] mm_at_lat;  // [k]: reports of latency k
+  logic [MM_ALIGN_LAT-1:0] mm_delay_q;  // [k]: mismatch cycles k + 1 cycles ago
+
   assign own_mismatch = (|cnt_mm) || err_status_mm || async_mm || wdog_last_mm;
-  assign any_mismatch = health.mismatch_fc || health.mismatch_in || health.mismatch_mac
-      || health.mismatch_fmt || health.mismatch_ctx || health.mismatch_pack || health.mismatch_regs || own_mismatch;
+
+  always_comb begin
+    mm_at_lat              = '0;
+    mm_at_lat[MM_LAT_OWN]  = mm_at_lat[MM_LAT_OWN] || own_mismatch;
+    mm_at_lat[MM_LAT_PACK] = mm_at_lat[MM_LAT_PACK] || health.mismatch_pack;
+    mm_at_lat[MM_LAT_FC]   = mm_at_lat[MM_LAT_FC] || health.mismatch_fc;
+    mm_at_lat[MM_LAT_IN]   = mm_at_lat[MM_LAT_IN] || health.mismatch_in;
+    mm_at_lat[MM_LAT_MAC]  = mm_at_lat[MM_LAT_MAC] || health.mismatch_mac;
+    mm_at_lat[MM_LAT_FMT]  = mm_at_lat[MM_LAT_FMT] || health.mismatch_fmt;
+    mm_at_lat[MM_LAT_CTX]  = mm_at_lat[MM_LAT_CTX] || health.mismatch_ctx;
+    mm_at_lat[MM_LAT_REGS] = mm_at_lat[MM_LAT_REGS] || health.mismatch_regs;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mm_delay_q <= '0;
+    end else begin
+      mm_delay_q[0] <= mm_at_lat[0];
+      for (int unsigned k = 1; k < MM_ALIGN_LAT; k++) begin
+        mm_delay_q[k] <= mm_delay_q[k-1] || mm_at_lat[k];
+      end
+    end
+  end
+
+  assign any_mismatch = mm_delay_q[MM_ALIGN_LAT-1] || mm_at_lat[MM_ALIGN_LAT];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -565,7 +565,9 @@ module trl_regfile
   assign bus.rsp_valid = stage_valid_q[RSP_STAGES-1];
 
   // ---------------------------------------------------------------- voter mismatch
-  // Two-stage OR tree over every triplicated register.
+  // Two-stage OR tree over every triplicated register. The I2C target's report is registered in
+  // the target, so it joins at the second stage: both reach trl_health two cycles after the
+  // copies differ (trl_health aligns the units' reports on this latency).
   logic [NUM_MODULES-1:0] module_mm_q;
   logic                   misc_mm_q;
 
@@ -580,8 +582,8 @@ module trl_regfile
       end
       misc_mm_q <= ctrl_mm || orbit_len_mm || bcr_value_mm || train_len_mm
           || (|test_pattern_mm) || err_code_mm || was_locked_mm || pend_mm
-          || stage_valid_mm || ctx_rd_mm || cmd_commit_mm || i2c_mismatch_i;
-      health.mismatch_regs <= (|module_mm_q) || misc_mm_q;
+          || stage_valid_mm || ctx_rd_mm || cmd_commit_mm;
+      health.mismatch_regs <= (|module_mm_q) || misc_mm_q || i2c_mismatch_i;
     end
   end
 
