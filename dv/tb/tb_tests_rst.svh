@@ -136,8 +136,8 @@ task automatic test_reset_upset();
     $display("FIGURE reset upset copy %0d: synchronizer flops %0d, %0d; voter %0d", i,
              n_sync[i][0], n_sync[i][1], n_vote[i]);
   end
-  // Each voter upset leaves copy k at its reset value for one cycle; the units report their
-  // mismatch flags to trl_health with different delays, so one upset may count several cycles.
+  // Each voter upset leaves copy k of every unit at its reset value for one cycle: one mismatch
+  // cycle, counted once however many units it is in (Registers).
   reg_read_unchecked(REG_VOTER_MISMATCH_CNT, v, model_v);
   $display("FIGURE reset upset: %0d voter outputs low one cycle, VOTER_MISMATCH_CNT %0d",
            n_vote_total, v);
