@@ -27,7 +27,8 @@ module trl_ctx_clear
   localparam int unsigned WDOG_BOUND = 32;  // crossings from its step
   localparam int unsigned WDOG_BITS = $clog2(WDOG_BOUND);
   // Frame t has left S4 at step t + 4. At step s the counter holds s - 1 - u for the last frame u
-  // stamped unquarantined (stamps happen at phase 1), so the bank is free once it reaches 3.
+  // stamped unquarantined (stamps happen at phase 1), so the bank is free once it reaches 3. It
+  // counts steps, not stamps: a phase restart drops a step but not always a stamp.
   localparam int unsigned DRAIN_FREE = 3;
   localparam int unsigned DRAIN_BITS = $clog2(DRAIN_FREE + 1);
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(CTX_ROWS - 1);
@@ -74,12 +75,10 @@ module trl_ctx_clear
   always_comb begin
     for (int unsigned m = 0; m < NUM_MODULES; m++) begin
       drain_d[m] = drain_q[m];
-      if (stamp_i) begin
-        if (!quarantined_i[m]) begin
-          drain_d[m] = '0;
-        end else if (drain_q[m] < DRAIN_BITS'(DRAIN_FREE)) begin
-          drain_d[m] = drain_q[m] + DRAIN_BITS'(1);
-        end
+      if (stamp_i && !quarantined_i[m]) begin
+        drain_d[m] = '0;
+      end else if (step_i && (drain_q[m] < DRAIN_BITS'(DRAIN_FREE))) begin
+        drain_d[m] = drain_q[m] + DRAIN_BITS'(1);
       end
       bank_free[m] = drain_q[m] >= DRAIN_BITS'(DRAIN_FREE);
     end
@@ -93,7 +92,7 @@ module trl_ctx_clear
   ) u_drain (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (stamp_i),
+      .en_i      (stamp_i || step_i),
       .d_i       (drain_d),
       .q_o       (drain_q),
       .mismatch_o(mismatch[0])

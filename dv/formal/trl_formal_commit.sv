@@ -357,7 +357,7 @@ module trl_formal_commit
   logic clear_wait_ok;
   assign seq_count_ok = !u_progress.seq_on_q || !(state == CS_SWAP || state == CS_COPY ||
       state == CS_RETURN) || (32'(u_progress.seq_steps_q) == 32'(u_dut.cnt_q) && u_dut.flags_q.seq_ok);
-  // A module clear waits only for stamps of its quarantined module: one per step, from 1 at its start.
+  // A module clear waits only for steps while its module stays quarantined: one count per step, from 1 at its start.
   logic [1:0] wait_drain;
   assign wait_drain = u_clear.drain_q[u_clear.job_q.bank[MODULE_IDX_BITS-1:0]];
   assign clear_wait_ok = u_clear.state_q != 2'd3 && (u_clear.state_q != 2'd1 ||
