@@ -20,6 +20,7 @@ module trl_in
   localparam int unsigned DEC_LAT = 1;  // ring read to the decode stage
   localparam logic [PHASE_BITS-1:0] STAMP_PHASE = PHASE_BITS'(1);
   localparam logic [PHASE_BITS-1:0] ACT_VALID_PHASE = PHASE_BITS'(1);  // of crossing t + 2
+  localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
 
   // ---------------------------------------------------------------- phase control
   logic                     beat_phase;  // phases 0..7 after lock: a ring read
@@ -55,6 +56,24 @@ module trl_in
   assign act_en = act_offset < PHASE_BITS'(NUM_BEATS);
   assign act_beat = act_offset[BEAT_IDX_BITS-1:0];
 
+  // Phase of the beat in the input registers (last cycle's; the locking cycle is phase 0). On a
+  // forced phase it tells whether that beat belongs to the arrival the restart cuts.
+  logic held_beat_q;  // a beat, phase 0..7
+  logic held_first_q;  // beat 0
+  logic cut_en;  // the restart cuts the held beat's arrival: judge its missing flag now
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_beat_q  <= 1'b0;
+      held_first_q <= 1'b0;
+    end else begin
+      held_beat_q  <= timing.phase < PHASE_BITS'(NUM_BEATS);
+      held_first_q <= timing.phase == '0;
+    end
+  end
+
+  assign cut_en = timing.locked && (timing.phase > LAST_PHASE) && held_beat_q;
+
   // ---------------------------------------------------------------- modules
   logic [NUM_MODULES-1:0] module_mismatch;
   logic [NUM_MODULES-1:0] frame_err;
@@ -69,6 +88,8 @@ module trl_in
         .wr_en_i       (wr_en),
         .wr_slot_i     (wr_slot),
         .wr_beat_i     (wr_beat),
+        .cut_en_i      (cut_en),
+        .cut_first_i   (held_first_q),
         .ring_clear_i  (!timing.locked),
         .rd_en_i       (beat_phase),
         .rd_slot_base_i(rd_slot_base),

@@ -15,6 +15,8 @@ module trl_in_module
     input logic wr_en_i,  // ring write of last cycle's beat
     input logic [SLOT_BITS-1:0] wr_slot_i,  // arrival crossing mod 16
     input logic [BEAT_IDX_BITS-1:0] wr_beat_i,
+    input logic cut_en_i,  // a phase restart cuts the arrival after last cycle's beat
+    input logic cut_first_i,  // that beat was beat 0
     input logic ring_clear_i,  // unlocked: every slot counts as not written
     input logic rd_en_i,  // ring read, phases 0..7
     input logic [SLOT_BITS-1:0] rd_slot_base_i,  // current crossing - 1, mod 16
@@ -84,12 +86,15 @@ module trl_in_module
       .mismatch_o(written_mismatch)
   );
 
-  // Missing-beat flag of the arrival crossing, restarted by beat 0.
+  // Missing-beat flag of the arrival crossing, restarted by beat 0. Judged with the last beat, or
+  // with the last one seen of an arrival cut by a phase restart.
+  logic first_beat;
   logic missing_d;
   logic missing_q;
   logic missing_mismatch;
 
-  assign missing_d = ((wr_beat_i == '0) ? 1'b0 : missing_q) | !beat_valid_q;
+  assign first_beat = cut_en_i ? cut_first_i : (wr_beat_i == '0);
+  assign missing_d  = (first_beat ? 1'b0 : missing_q) | !beat_valid_q;
 
   trl_tmr_reg #(
       .WIDTH      (1),
@@ -97,7 +102,7 @@ module trl_in_module
   ) u_missing (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (wr_en_i),
+      .en_i      (wr_en_i || cut_en_i),
       .d_i       (missing_d),
       .q_o       (missing_q),
       .mismatch_o(missing_mismatch)
@@ -107,7 +112,7 @@ module trl_in_module
     if (!rst_ni) begin
       frame_err_o <= 1'b0;
     end else begin
-      frame_err_o <= written_en && missing_d;
+      frame_err_o <= (written_en || cut_en_i) && missing_d;
     end
   end
 

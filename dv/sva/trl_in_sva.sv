@@ -35,9 +35,10 @@ module trl_in_sva
   a_ring_write_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_wr_en_i |-> locked_i);
 
+  // A cut arrival is counted on the cycle after the forced phase, a few cycles after the last.
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_frame_err_check
     a_frame_err_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || restart)
         frame_err_i[m] |=> (!frame_err_i[m]) [* (CYCLES_PER_XING - 1)]);
   end
 endmodule
