@@ -52,9 +52,9 @@ def main():
     upsets = [f for f in flops if re.search(args.upset, '.'.join(f[0]))]
     if args.max and len(upsets) > args.max:
         upsets = [upsets[i * len(upsets) // args.max] for i in range(args.max)]
-    if not ins or not outs or not flops or not upsets or not (mms or top_level):
-        sys.exit(f'{args.netlist}: inputs {len(ins)}, outputs {len(outs)}, mismatch outputs {len(mms)}, '
-                 f'copy flops {len(flops)}, flipped {len(upsets)}: each must be non-zero (mismatch: blocks)')
+    if not ins or not outs or not flops or not upsets:
+        sys.exit(f'{args.netlist}: inputs {len(ins)}, outputs {len(outs)}, copy flops {len(flops)}, '
+                 f'flipped {len(upsets)}: each must be non-zero')
 
     def slices(group, word):
         pos, conns = 0, []
@@ -71,7 +71,9 @@ def main():
     print(f'localparam bit TOP_LEVEL = {int(top_level)};')
     print(f'localparam int IN_BITS = {sum(w for _, w in ins)};')
     print(f'localparam int OUT_BITS = {sum(w for _, w in outs)};')
-    print(f'localparam int MISMATCH_BITS = {max(1, sum(w for _, w in mms))};  // 1, tied low, at the top')
+    # trl_health and the top have no mismatch output: 1 bit tied low, flips judged on the outputs only
+    print(f'localparam bit HAS_MISMATCH = {int(bool(mms))};')
+    print(f'localparam int MISMATCH_BITS = {max(1, sum(w for _, w in mms))};')
     print(f'localparam int NUM_COPY_FLOPS = {len(flops)};')
     print(f'localparam int NUM_UPSET_FLOPS = {len(upsets)};')
     print('logic [IN_BITS-1:0] stim;')

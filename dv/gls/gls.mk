@@ -12,7 +12,9 @@ gls: gls-xstart gls-upset gls-port
 GLS_BLOCK ?= small.trl_fc
 gls_top = $(word 2,$(subst ., ,$(GLS_BLOCK)))
 gls_dir = $(GLS_BUILD)/$(GLS_BLOCK)
-gls_netlist = $(CURDIR)/build/pnr/results/asap7/$(gls_top)/$(word 1,$(subst ., ,$(GLS_BLOCK)))/6_final.v
+# GLS_PNR: make pnr's results, here or in another tree.
+GLS_PNR ?= $(CURDIR)/build/pnr/results/asap7
+gls_netlist = $(GLS_PNR)/$(gls_top)/$(word 1,$(subst ., ,$(GLS_BLOCK)))/6_final.v
 
 # gls_run: directory, netlist, top, gen_dut options, test, vvp options.
 define gls_run
@@ -60,14 +62,14 @@ GLS_TB_DIR := $(GLS_BUILD)/tb_small_fc
 GLS_RTL    := $(filter-out rtl/trl_fc.sv,$(shell sed -e 's://.*::' -e '/^\s*$$/d' -e '/^+/d' \
                 rtl/trl_common.f rtl/trl_units.f))
 
-$(GLS_BUILD)/trl_fc_netlist.v: $(CURDIR)/build/pnr/results/asap7/trl_fc/small/6_final.v
+$(GLS_BUILD)/trl_fc_netlist.v: $(GLS_PNR)/trl_fc/small/6_final.v
 	@mkdir -p $(@D)
 	sed 's/^module trl_fc\b/module trl_fc_netlist/' $< > $@
 	grep -q '^module trl_fc_netlist ' $@
 
 $(GLS_TB_DIR)/Vtb_top: $(GLS_BUILD)/trl_fc_netlist.v dv/gls/trl_fc_netlist_wrap.sv $(TB_SV) $(TB_INCS) $(TB_SVA)
 	@mkdir -p $(@D)
-	verilator $(subst -j $(TB_JOBS),-j 3,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
+	verilator $(subst -j $(TB_JOBS),-j 2,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
 	  +define+TRL_BUILD_SMALL +define+TB_FC_NETLIST --Mdir $(@D) $(GLS_RTL) dv/gls/trl_fc_netlist_wrap.sv \
 	  $(GLS_BUILD)/trl_fc_netlist.v $(GLS_CELLS) $(TB_SVA) $(TB_SV) $(abspath $(TB_MODEL_SRC)) \
 	  > $(@D)/verilator.log 2>&1 || (tail -40 $(@D)/verilator.log; exit 1)

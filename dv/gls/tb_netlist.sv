@@ -35,7 +35,7 @@ module tb_netlist;
   bit ref_write = 0;
   bit no_flips;
 
-  // NUM_DUTS, TOP_LEVEL, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, stim, g_dut[0]
+  // NUM_DUTS, TOP_LEVEL, HAS_MISMATCH, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, stim, g_dut[0]
   // (reference) and g_dut[1] (flipped) with their outs and mismatch words, check_copies_known,
   // show_upset, flip_copy, release_copy.
   `include "tb_netlist_dut.svh"
@@ -92,7 +92,7 @@ module tb_netlist;
         @(posedge clk);
         if (!no_flips) #0.1 release_copy(i);
         repeat (FLIP_GAP - 1) @(posedge clk);
-        if (!TOP_LEVEL && !no_flips && mismatch_cycles == seen) begin  // each flip reported; the top has no port for it
+        if (HAS_MISMATCH && !no_flips && mismatch_cycles == seen) begin  // each flip reported
           $display("ERROR flip %0d: no mismatch", i);
           errors++;
         end
@@ -100,6 +100,8 @@ module tb_netlist;
     end else begin
       repeat (cycles) @(posedge clk);
     end
+    if (!HAS_MISMATCH && test == "upset")
+      $display("NOTE no mismatch output: flips judged on the outputs only, not on their report");
     $display("FIGURE %s seed %0d: %0d copy flops, %0d flips, %0d mismatch cycles, %0d cycles, outputs changed in %0d",
              test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, test == "upset" ? FLIP_GAP * (NUM_UPSET_FLOPS + 1) : cycles,
              output_changes);

@@ -24,7 +24,11 @@ bind trl_top trl_top_checker u_top_chk (
     .reg_req_wdata_i(u_i2c.reg_bus.req_wdata),
     .reg_rsp_valid_i(u_i2c.reg_bus.rsp_valid),
     .reg_rsp_ok_i   (u_i2c.reg_bus.rsp_ok),
+`ifdef TB_FC_NETLIST
+    .phase_restart_i(1'b0)  // trl_fc is its netlist; that bench runs smoke only, no restart
+`else
     .phase_restart_i(u_fc.phase_q > trl_pkg::PHASE_BITS'(trl_pkg::CYCLES_PER_XING - 1))
+`endif
 );
 
 bind trl_mac trl_mac_checker u_mac_chk (
@@ -115,6 +119,7 @@ bind trl_ctx trl_ctx_checker u_ctx_chk (
 
 
 // ---------------------------------------------------------------- units' own assertions
+`ifndef TB_FC_NETLIST  // trl_fc as its netlist has no internals to bind to
 bind trl_fc trl_fc_sva u_fc_sva (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -133,6 +138,7 @@ bind trl_fc trl_fc_sva u_fc_sva (
     .train_wdog_i  (train_wdog_q),
     .train_trip_i  (train_trip)
 );
+`endif
 
 bind trl_in trl_in_sva u_in_sva (
     .clk_i       (clk_i),

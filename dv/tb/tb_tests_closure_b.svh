@@ -11,8 +11,10 @@ localparam int TRAIN_FORCE_LEFT = 255;  // crossings left, far beyond the window
 // Training counter forced on the cycle just driven (two copies; the voter keeps the value).
 function automatic void train_force_left(input int left);
 `ifndef TB_TOP_NETLIST
+`ifndef TB_FC_NETLIST
   dut.u_fc.u_train_left.copy_q[0] <= TRAIN_LEN_BITS'(left);
   dut.u_fc.u_train_left.copy_q[1] <= TRAIN_LEN_BITS'(left);
+`endif
 `endif
 endfunction
 
