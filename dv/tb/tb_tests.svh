@@ -102,14 +102,60 @@ function automatic void random_config_write(input int at_xing);
 endfunction
 
 // ---------------------------------------------------------------- smoke
+`ifdef TB_TOP_NETLIST
+// Netlist build: module 0 loaded through the pins and released by its commit (no backdoor).
+// Staging is zero after STAGE, so a sparse image: w1[tap 0][filter 0] = 1, w2[latent 0][input 0]
+// = 1, bias of latent 1 = 100, SHIFT_L2 = 2; latent 0 follows cell 0 (out1[0] = its activation),
+// latent 1 is 25. 53 bytes on the pins; ORBIT_LEN 24 so the SWAP comes soon after the check.
+task automatic netlist_ctx_load(input int m);
+  /*verilator no_inline_task*/
+  int unsigned img[CTX_IMAGE_WORDS];
+  int unsigned first_words[$];
+  int sw;
+  int sw_m;
+  int from;
+  reg_path = PATH_I2C;
+  mod_state_by_model = 1;
+  foreach (img[w]) img[w] = 0;
+  img[0] = 1;  // row 0 word 0, slot 0: tap 0 of filter 0
+  img[1] = 1;  // row 0 word 1, slot 0: lane 0 at row 0, MAC 0 = latent 0, input 0
+  img[CTX_WORDS*2+CTX_WORDS-1] = 100 << 16;  // parameter word 2: bias[4] 0, bias[5] 100
+  img[CTX_WORDS*8+CTX_WORDS-1] = 2 << 4;  // parameter word 8: SHIFT_L1 0, SHIFT_L2 2
+  from = xing;
+  reg_write(REG_ORBIT_LEN, 24, 0);
+  reg_write(REG_CTX_CMD, ctx_word(CTX_OP_STAGE, m), 0);
+  first_words.push_back(img[0]);
+  first_words.push_back(img[1]);
+  reg_write_block(REG_STAGE_WIN, first_words, 0);
+  reg_write(REG_STAGE_WIN + 4 * (CTX_WORDS * 2 + CTX_WORDS - 1), img[CTX_WORDS*2+CTX_WORDS-1], 0);
+  reg_write(REG_STAGE_WIN + 4 * (CTX_WORDS * 8 + CTX_WORDS - 1), img[CTX_WORDS*8+CTX_WORDS-1], 0);
+  reg_write(REG_STAGE_CRC, trl_model_image_crc(img), 0);
+  reg_write(REG_CTX_CMD, ctx_word(CTX_OP_COMMIT, m), 0);
+  for (int k = 0; k < 100; k++) begin  // check, ARMED, the next BC = 0 of a 24-crossing orbit
+    sw = trl_model_last_swap(sw_m);
+    if (sw_m == m) break;
+    run_xings(1);
+  end
+  $display("FIGURE netlist ctx load: module %0d, %0d writes placed from the pins, %0d bytes, SWAP at aligned crossing %0d (model), crossings %0d..%0d",
+           m, n_i2c_placed, u_i2c_ctrl.n_bytes, sw, from, xing);
+  if (sw_m != m) fail($sformatf("the model did not swap module %0d in (last swap: module %0d)", m, sw_m));
+endtask
+`endif
+
 task automatic test_smoke();
   /*verilator no_inline_task*/
   tr_mode[0] = TR_SHOWER;
   run_xings(2);
-`ifndef TB_TOP_NETLIST  // the netlist's modules stay quarantined, as after reset
+`ifdef TB_TOP_NETLIST
+  netlist_ctx_load(0);
+`else
   set_state(ALL_MODULES & ~1, '0);
 `endif
   run_xings(200);
+`ifdef TB_TOP_NETLIST
+  $display("FIGURE netlist smoke: %0d frames compared with latents in the model's packets", n_latent_frames);
+  if (n_latent_frames == 0) fail("no frame with latents compared: module 0 was not released");
+`endif
 endtask
 
 // ---------------------------------------------------------------- random traffic

@@ -225,6 +225,8 @@ module tb_top;
   int     i2c_req_lat_max = 0;
   int     n_i2c_words = 0;
   int     n_i2c_held = 0;  // writes placed by holding SCL
+  int     n_i2c_placed = 0;  // netlist build: writes given to the model from the pins
+  int     n_latent_frames = 0;  // netlist build: frames compared whose model packets carry latents
   int     i2c_conds_seen = 0;  // the controller's STOP / repeated START count, as last polled
   int     i2c_cond_xing = 0;  // cycle of the newest STOP or repeated START on the pins
   int     i2c_cond_phase = 0;
@@ -587,6 +589,15 @@ module tb_top;
     end
     if (!all_train) measure_frame(t);
     ctx_frame_hook(t, train);
+`ifdef TB_TOP_NETLIST
+    decode_frame(exp_w);  // last here, as it overwrites dec_*: does the model's frame carry latents?
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (dec_hdr[m] >= 0 && !dec_hdr[m][1] && dec_pres[m] != 0) begin
+        n_latent_frames++;
+        break;
+      end
+    end
+`endif
   endfunction
 
   function automatic void monitor_cycle();
@@ -858,7 +869,22 @@ module tb_top;
     bit    rsp;
     if (bd_force) return;
 `ifdef TB_TOP_NETLIST
-    return;  // the register bus is inside the netlist
+    // The register bus is inside the netlist: a written word's request goes to the model on the
+    // cycle the pins place it, I2C_REQ_LAT_GUESS after the SCL rise of its last bit (Slow control:
+    // 25..26 cycles after the next fall); every write is held to phases 3..6, so a cycle either
+    // way gives the model the same answer. Its ACK is checked against that answer. No reads.
+    if (i2c_rise_cycle < 0 || cycle != i2c_rise_cycle + I2C_REQ_LAT_GUESS) return;
+    i2c_rise_cycle = -1;
+    if (i2c_expect_q.size() == 0 || !i2c_expect_q[0].write) begin
+      fail("netlist build: a word on the pins that is not a write, or none queued");
+      return;
+    end
+    op = i2c_expect_q.pop_front();
+    if (needs_settle(op.addr) && locked && trl_model_write_settled(xing, phase, op.addr, op.data) == 0)
+      fail($sformatf("I2C write %04h data %08h placed on (%0d, %0d), a cycle the model leaves open",
+                     op.addr, op.data, xing, phase));
+    model_request(op);
+    n_i2c_placed++;
 `else
     rsp = dut.u_i2c.reg_bus.rsp_valid;
     if (mon_cur != null) begin
@@ -919,7 +945,11 @@ module tb_top;
     i2c_at_hold_q = i2c_at_hold;
     held = i2c_hold;
     i2c_hold = 1'b0;
+`ifdef TB_TOP_NETLIST
+    if (!i2c_at_hold || !locked) return;  // every write placed: its request cycle is not seen
+`else
     if (!i2c_at_hold || !locked || !needs_settle(u_i2c_ctrl.cur_word_ptr)) return;
+`endif
     lat = (i2c_req_lat < 0) ? I2C_REQ_LAT_GUESS : i2c_req_lat;
     req_phase = (phase + 1 + lat) % CYCLES_PER_XING;  // released now, SCL rises next cycle
     i2c_hold = req_phase < I2C_REQ_PHASE_LO || req_phase > I2C_REQ_PHASE_HI;
