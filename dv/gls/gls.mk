@@ -78,19 +78,22 @@ gls-port: $(GLS_TB_DIR)/Vtb_top
 	$< +TEST=smoke +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 | tee $(GLS_BUILD)/port.log | tail -5
 	grep -q '^RESULT PASS' $(GLS_BUILD)/port.log
 
-# The small top bench with the whole small top's netlist as its DUT: smoke through the ports only
-# (TB_TOP_NETLIST compiles every backdoor out and refuses the other tests). GLS_TOP_PORT_SRC='-f
-# rtl/trl_small.f' with another GLS_TOP_PORT_DIR builds the same bench on the RTL.
+# The small top bench with the whole small top's netlist as its DUT: smoke through the ports only,
+# module 0 staged and committed over I2C (TB_TOP_NETLIST compiles every backdoor out and refuses the
+# other tests). GLS_TOP_PORT_SRC='-f rtl/trl_small.f' with another GLS_TOP_PORT_DIR builds the same
+# bench on the RTL. The build alone: make <GLS_TOP_PORT_DIR>/Vtb_top.
 GLS_TOP_PORT_DIR ?= $(GLS_BUILD)/tb_small_top
 GLS_TOP_PORT_SRC ?= rtl/trl_pkg.sv rtl/trl_regfile_pkg.sv $(GLS_TOP_NETLIST) $(GLS_CELLS)
 
 .PHONY: gls-top-port
-gls-top-port:
+$(GLS_TOP_PORT_DIR)/Vtb_top: $(filter %.v %.sv,$(GLS_TOP_PORT_SRC)) $(TB_RTL_DEPS) $(TB_SV) $(TB_INCS) $(TB_MODEL_SRC)
 	@mkdir -p $(GLS_TOP_PORT_DIR)
 	verilator $(subst -j $(TB_JOBS),-j 2,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
 	  +define+TRL_BUILD_SMALL +define+TB_TOP_NETLIST --Mdir $(GLS_TOP_PORT_DIR) $(GLS_TOP_PORT_SRC) $(TB_SV) \
 	  $(abspath $(TB_MODEL_SRC)) > $(GLS_TOP_PORT_DIR)/verilator.log 2>&1 || (tail -40 $(GLS_TOP_PORT_DIR)/verilator.log; exit 1)
 	grep -h '^- Verilator: Walltime' $(GLS_TOP_PORT_DIR)/verilator.log
+
+gls-top-port: $(GLS_TOP_PORT_DIR)/Vtb_top
 	/usr/bin/time -f "run: %e s, %M kB" $(GLS_TOP_PORT_DIR)/Vtb_top +TEST=smoke +SEED=1 +verilator+rand+reset+2 \
 	  +verilator+seed+1 2>&1 | tee $(GLS_TOP_PORT_DIR)/port.log | tail -6
 	grep -q '^RESULT PASS' $(GLS_TOP_PORT_DIR)/port.log
