@@ -52,9 +52,10 @@ def main():
     upsets = [f for f in flops if re.search(args.upset, '.'.join(f[0]))]
     if args.max and len(upsets) > args.max:
         upsets = [upsets[i * len(upsets) // args.max] for i in range(args.max)]
-    if not ins or not outs or not flops or not upsets:
+    # a block with no triplicated state (trl_mac_l1) runs X-start on its outputs; its upset run fails
+    if not ins or not outs or (flops and not upsets):
         sys.exit(f'{args.netlist}: inputs {len(ins)}, outputs {len(outs)}, copy flops {len(flops)}, '
-                 f'flipped {len(upsets)}: each must be non-zero')
+                 f'flipped {len(upsets)}: inputs, outputs and (with copy flops) flips must be non-zero')
 
     def slices(group, word):
         pos, conns = 0, []
@@ -99,7 +100,7 @@ def main():
     print('task automatic show_upset(input int i);\n  case (i)')
     for i, (seg, _) in enumerate(upsets):
         print(f'    {i}: $display("FLIP %0d {".".join(seg)}", i);')
-    print('  endcase\nendtask')
+    print('    default: ;\n  endcase\nendtask')
     for task, body in (('flip_copy', 'begin flip_val = ~{0}; force {0} = flip_val; end'),
                        ('release_copy', 'release {0};')):
         print(f'task automatic {task}(input int i);\n  case (i)')

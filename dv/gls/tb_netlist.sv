@@ -58,7 +58,7 @@ module tb_netlist;
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "xstart";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2);
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2) + 2000;
     no_flips = $test$plusargs("NO_FLIPS");
     if ($value$plusargs("REF_OUT=%s", ref_file)) begin
       ref_fd = $fopen(ref_file, "w");
@@ -80,6 +80,10 @@ module tb_netlist;
     rst_tmr_n = '1;
     @(posedge clk);
     #0.1 check_copies_known();
+    if (test == "upset" && NUM_UPSET_FLOPS == 0) begin
+      $display("ERROR no copy flop to flip: the block has no triplicated state");
+      errors++;
+    end
     if (test == "upset") begin
       repeat (FLIP_GAP) @(posedge clk);
       for (int i = 0; i < NUM_UPSET_FLOPS; i++) begin
