@@ -30,13 +30,15 @@ gls-xstart gls-upset: gls-%:
 	$(call gls_run,$(gls_dir),$(gls_netlist),$(gls_top),,$*,)
 
 # The whole small top, synthesized (1_2_yosys.v, hierarchical), one instance (two would not fit in
-# memory beside the other builds): X-start for GLS_TOP_CYCLES cycles; a run without flips recorded,
-# then GLS_TOP_FLIPS copy flops of the configuration registers and the commit FSM's state and command
-# (evenly spaced over their copies and bits) flipped one at a time, outputs against the record.
+# memory beside the other builds): X-start for GLS_TOP_CYCLES cycles, its outputs recorded; then
+# GLS_TOP_FLIPS copy flops of the configuration registers and the commit FSM's state and command
+# (evenly spaced over their copies and bits) flipped one at a time, outputs against that record
+# (same seed, so the same stimulus).
 GLS_TOP_NETLIST ?= $(CURDIR)/build/syn/results/asap7/trl_top/small/1_2_yosys.v
-GLS_TOP_CYCLES  ?= 400
 GLS_TOP_UPSET   ?= u_regfile\.(u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\.|u_commit\.(u_state|u_cmd)\.
 GLS_TOP_FLIPS   ?= 24
+# X-start length: the upset run's (FLIP_GAP 23 cycles a flip) and one gap more
+GLS_TOP_CYCLES  ?= $(shell echo $$((23 * ($(GLS_TOP_FLIPS) + 2))))
 GLS_TOP_DIR     := $(GLS_BUILD)/small.trl_top
 
 $(GLS_TOP_DIR)/tb.vvp: $(GLS_TOP_NETLIST) dv/gls/tb_netlist.sv dv/gls/gen_dut.py
@@ -46,14 +48,16 @@ $(GLS_TOP_DIR)/tb.vvp: $(GLS_TOP_NETLIST) dv/gls/tb_netlist.sv dv/gls/gen_dut.py
 	  $(GLS_CELLS) > $(@D)/iverilog.log 2>&1 || (grep -v "ifnone with an edge" $(@D)/iverilog.log; exit 1)
 	tail -1 $(@D)/iverilog.log
 
-gls-top-xstart: $(GLS_TOP_DIR)/tb.vvp
-	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +CYCLES=$(GLS_TOP_CYCLES) 2>&1 | tee $(GLS_TOP_DIR)/xstart.log
+$(GLS_TOP_DIR)/ref_outs.txt: $(GLS_TOP_DIR)/tb.vvp
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +CYCLES=$(GLS_TOP_CYCLES) +REF_OUT=$@.part 2>&1 | \
+	  tee $(GLS_TOP_DIR)/xstart.log
 	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/xstart.log
+	mv $@.part $@
 
-gls-top-upset: $(GLS_TOP_DIR)/tb.vvp
-	vvp -n $< +TEST=upset +NO_FLIPS +REF_OUT=$(GLS_TOP_DIR)/ref_outs.txt > $(GLS_TOP_DIR)/upset_ref.log 2>&1
-	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/upset_ref.log
-	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=upset +REF_IN=$(GLS_TOP_DIR)/ref_outs.txt 2>&1 | \
+gls-top-xstart: $(GLS_TOP_DIR)/ref_outs.txt
+
+gls-top-upset: $(GLS_TOP_DIR)/ref_outs.txt
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $(GLS_TOP_DIR)/tb.vvp +TEST=upset +REF_IN=$< 2>&1 | \
 	  tee $(GLS_TOP_DIR)/upset.log
 	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/upset.log
 

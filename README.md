@@ -402,10 +402,13 @@ every flop unknown at the start, the other inputs random with a few bits changin
 `gls-xstart`: after eight reset cycles every output is known in every cycle and every copy flop
 of the triplicated registers is known. `gls-upset`: each copy flop in turn is forced to its
 inverse for one cycle on one of two instances; the outputs must equal the other instance's in
-every cycle and the mismatch output must rise within the 23 cycles after each flip. `gls-port`: the small top bench (Verilator) with
+every cycle and the mismatch output must rise within the 23 cycles after each flip (a block
+without one, trl_health, is judged on its outputs only, and says so; a block with no triplicated
+state fails the run, saying so). `GLS_PNR` names the results tree of `make pnr` if it is not this
+one's. `gls-port`: the small top bench (Verilator) with
 `trl_fc` as its routed netlist inside the RTL top, `smoke` seed 1, every lane frame against the
-model; trl_fc is seen only through its ports (the bench's trl_fc backdoors are compiled out by
-TB_FC_NETLIST, and that build refuses every other test).
+model; trl_fc is seen only through its ports (the bench's trl_fc backdoors and its bound checker
+are compiled out by TB_FC_NETLIST, and that build refuses every other test).
 
 | run | block | result | figures |
 |---|---|---|---|
@@ -415,11 +418,15 @@ TB_FC_NETLIST, and that build refuses every other test).
 | `make gls-upset GLS_BLOCK=small.trl_i2c_target` | trl_i2c_target (small), this landing's netlist (3472a6e) | pass, weak | 270 flips, outputs unchanged; random pins never address the target, so its outputs changed in 6 cycles only |
 | `make gls-xstart GLS_BLOCK=small.trl_ctx_clear` | trl_ctx_clear (small), this landing's netlist (3472a6e) | pass | 81 copy flops known, outputs known for 1,909 cycles (changed in 346), seed 1 |
 | `make gls-upset GLS_BLOCK=small.trl_ctx_clear` | trl_ctx_clear (small), this landing's netlist (3472a6e) | pass | 81 flips (every copy of the clear engine's registers): outputs unchanged, a mismatch after each, seed 1 |
-| `make gls-port` | trl_fc (small) of commit 2dda5c3 (before its input register) in the small top | pass | `smoke` seed 1: 231 lane frames against the model, 0 mismatches (bench build 23 minutes on the loaded machine) |
+| `make gls-xstart GLS_BLOCK=small.trl_health` | trl_health (small), this landing's netlist (3472a6e) | pass | 1,008 copy flops known, outputs known for 25,230 cycles (changed in 9,044), seed 1; 164 s, 54 MB |
+| `make gls-upset GLS_BLOCK=small.trl_health` | trl_health (small), this landing's netlist (3472a6e) | pass, weak | 1,008 flips, one at a time: the two instances' outputs equal in 23,207 cycles (changed in 8,330); no mismatch output, so no flip's report is checked, and the random `health.rd_addr` seldom reads a counter; 228 s, 54 MB |
+| `make gls-xstart GLS_BLOCK=small.trl_pack_lane` | trl_pack_lane (small), netlist of 1b446e5 | pass | no triplicated state; outputs known for 2,046 cycles (changed in 315), seed 1; 7 s, 30 MB |
+| `make gls-upset GLS_BLOCK=small.trl_pack_lane` | trl_pack_lane (small) | fails by design | no copy flop to flip (the run says so) |
+| `make gls-port` | trl_fc (small), this landing's netlist (3472a6e), in the small top | pass | `smoke` seed 1: 231 lane frames against the model, 0 mismatches (the modules other than 0 quarantined by backdoor); bench build 783 s wall (Verilator, -j 2), run 0.6 s |
 
 Each check was seen to fail on a scratch copy of the bench: with the copies' resets never applied
 `gls-xstart` fails (copy flops and outputs unknown), with a forced flop never released `gls-upset`
-fails (outputs differ once two copies of a bit are forced). `gls-port` was not run against a
+fails (outputs differ once two copies of a bit are forced; on trl_health from flip 105 on). `gls-port` was not run against a
 planted netlist fault (one more bench build).
 
 ## Known issues
