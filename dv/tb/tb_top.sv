@@ -1195,7 +1195,9 @@ module tb_top;
   `include "tb_tests_closure_b.svh"
   `include "tb_tests_ctx_cov.svh"
 `ifndef TB_FC_NETLIST
+`ifndef TB_TOP_NETLIST
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
+`endif
 `endif
   `include "tb_tests_cover.svh"
 
@@ -1243,7 +1245,9 @@ module tb_top;
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
     else if (ctx_cov_test_known(test_name)) run_ctx_cov_test(test_name);  // in tb_tests_ctx_cov.svh
 `ifndef TB_FC_NETLIST
+`ifndef TB_TOP_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
+`endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
     else run_test(test_name);
