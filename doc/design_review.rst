@@ -54,8 +54,9 @@ reference model's self-test. "Not yet built" names the feature that will carry t
      - ``small/reset``, ``large/reset`` (random initial state, resets under traffic; after the
        last reset every counter equals the model's count from zero and ``alarm_o`` equals
        ERR_STATUS); ``alarm_o`` is not checked in the cycles right after reset; the netlist
-       X-start run (``make gls-xstart``) is run on the routed ``trl_fc``, ``trl_i2c_target``,
-       ``trl_ctx_clear``, ``trl_health`` and ``trl_pack_lane``, not on the whole top; ``small/ctx_reset``, ``large/ctx_reset``
+       X-start runs (``make gls-xstart``, ``make gls-top-xstart``) on the routed ``trl_fc``,
+       ``trl_i2c_target``, ``trl_ctx_clear``, ``trl_health`` and ``trl_pack_lane`` and on the synthesized
+       small top (every output known from reset on, 598 cycles); ``small/ctx_reset``, ``large/ctx_reset``
        (reset with live modules, banks, commits and counters, then every counter zero)
    * - 5
      - A swap releases an auto-quarantined module, then its last old-select frame re-quarantines
@@ -142,8 +143,9 @@ case was worked through and fixed in the design or the specification.
        flow's script; the full-size run is not done); ``make gls-upset``: every copy flop of
        the routed ``trl_fc`` (183), ``trl_i2c_target`` (270), ``trl_ctx_clear`` (81) and
        ``trl_health`` (1,008, no mismatch output: outputs only) forced to its inverse for a cycle,
-       outputs equal an unflipped twin and a mismatch after each; configuration and commit-FSM
-       registers not run
+       outputs equal an unflipped twin and a mismatch after each; ``make gls-top-upset``: 24 copy
+       flops of the configuration and commit-FSM registers of the synthesized small top, outputs
+       equal a recorded run
    * - S2
      - One upset in the single reset synchronizer resets all three copies of every register.
      - serious

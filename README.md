@@ -55,7 +55,7 @@ make synth              # outside CI: synthesis and the TMR check (SYN_BUILD=lar
 make pnr                # outside CI: synthesis to routing per block (PNR_BLOCKS=BUILD.MODULE ...)
 make gls                # outside CI, after make pnr: netlist X-start, upset and top-bench smoke runs
 make gls-top-xstart gls-top-upset gls-top-port  # outside CI, after make synth SYN_BUILD=small:
-                        # the whole small top's netlist (not yet run: Known issues)
+                        # the whole small top's netlist (gls-top-port not yet run: Known issues)
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys with read_slang, SymbiYosys with its solvers, eqy, gcc,
@@ -422,11 +422,35 @@ are compiled out by TB_FC_NETLIST, and that build refuses every other test).
 | `make gls-upset GLS_BLOCK=small.trl_health` | trl_health (small), this landing's netlist (3472a6e) | pass, weak | 1,008 flips, one at a time: the two instances' outputs equal in 23,207 cycles (changed in 8,330); no mismatch output, so no flip's report is checked, and the random `health.rd_addr` seldom reads a counter; 228 s, 54 MB |
 | `make gls-xstart GLS_BLOCK=small.trl_pack_lane` | trl_pack_lane (small), netlist of 1b446e5 | pass | no triplicated state; outputs known for 2,046 cycles (changed in 315), seed 1; 7 s, 30 MB |
 | `make gls-upset GLS_BLOCK=small.trl_pack_lane` | trl_pack_lane (small) | fails by design | no copy flop to flip (the run says so) |
-| `make gls-port` | trl_fc (small), this landing's netlist (3472a6e), in the small top | pass | `smoke` seed 1: 231 lane frames against the model, 0 mismatches (the modules other than 0 quarantined by backdoor); bench build 783 s wall (Verilator, -j 2), run 0.6 s |
+| `make gls-port` | trl_fc (small), this landing's netlist (3472a6e), in the small top | pass | `smoke` seed 1: 231 lane frames against the model, 0 mismatches (contexts and module state by backdoor into the RTL trl_ctx); bench build 783 s wall (Verilator, -j 2), run 0.6 s |
+
+Whole small top (`GLS_TOP_NETLIST=` the `1_2_yosys.v` of `make synth SYN_BUILD=small`): one instance
+in Icarus, fast-command lock on IDLE strobes, idle I2C, random module inputs. `gls-top-xstart`: as
+`gls-xstart`, and its outputs are recorded; `gls-top-upset`: 24 copy flops of CTRL, ORBIT_LEN,
+BCR_VALUE, TRAIN_LEN and the commit FSM's state and command (evenly spaced over their bits and
+copies) flipped one at a time, 23 cycles apart, the outputs against that record (same seed, same
+stimulus); the top has no mismatch port, so no flip's report is checked. `gls-top-port`: the small
+top bench (Verilator) on the netlist, `smoke` seed 1 with module 0 staged and committed through the
+I2C pins (a sparse image: one layer-1 tap, one layer-2 weight, a bias and SHIFT_L2; 53 bytes), every
+lane frame against the model; each write reaches the model on the cycle the pins place it (130
+cycles after the SCL rise of the word's last bit, every write held to phases 3..6), its ACK against
+the model's answer; no register read.
+
+| run | netlist | result | figures |
+|---|---|---|---|
+| `make gls-top-xstart` | small top, `make synth SYN_BUILD=small` of 5dcd56a (RTL as 3472a6e): 813,157 cells, check_tmr PASS (332 registers, 17,538 copy flops) | pass | 17,538 copy flops known after reset, `lane_data_o`, `lane_sof_o`, `i2c_sda_oe_o` and `alarm_o` known for 598 cycles (changed in 164), seed 1; iverilog 144 s, 8.6 GB; vvp 508 s, 3.0 GB |
+| `make gls-top-upset` | the same | pass | 24 flips, one at a time: outputs equal the X-start run's for 575 cycles (changed in 158); vvp 387 s, 3.0 GB |
+| `make gls-top-port` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB (the machine's memory) |
+| `make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 523 s, run 16 s |
 
 Each check was seen to fail on a scratch copy of the bench: with the copies' resets never applied
 `gls-xstart` fails (copy flops and outputs unknown), with a forced flop never released `gls-upset`
-fails (outputs differ once two copies of a bit are forced; on trl_health from flip 105 on). `gls-port` was not run against a
+fails (outputs differ once two copies of a bit are forced; on trl_health from flip 105 on; with one
+instance against a recorded run, on trl_fc from flip 19 on). The whole-top smoke with its context
+load fails on a scratch copy of the RTL whose neuron rounding is dropped (trl_mac_requant: aligned
+crossing 14,928, latent 0 expected 2, seen 1), which the quarantined-only smoke could not see; on a
+scratch copy with the register bus probed, the bus request came on the placed cycle for 6 of the 8
+writes and one cycle later for 2 (phases 4 to 5 and 3 to 4, the same answer). `gls-port` was not run against a
 planted netlist fault (one more bench build).
 
 ## Known issues
@@ -445,19 +469,19 @@ Features not yet built or not yet run:
   that report's OpenROAD step (13 GB) was stopped before its last sections; the area mapping
   script was used (the speed script's run did not finish). Its RTL (80a0b72) is before this
   landing's trl_fc and trl_pack changes (strobe phase, no frame in the locking crossing).
-- Netlist tests of routed blocks: rerun on this landing's trl_fc, trl_i2c_target and
-  trl_ctx_clear netlists (X-start and upsets pass); `gls-port` (trl_fc inside the small top bench) is
-  of an earlier landing's netlist; `make gls-xstart` refuses trl_health (the bench needs a block
-  with a voter-mismatch output, and trl_health has none), so that routed block has no netlist test.
-- Netlist tests of the whole top: `make gls-top-xstart`, `gls-top-upset` (24 copy flops of CTRL,
-  ORBIT_LEN, BCR_VALUE, TRAIN_LEN and the commit FSM) and `gls-top-port` (the small top bench on
-  the netlist, smoke through the ports) are written and were tried on the RTL and on hand-made
-  netlists only: the small top's synthesis (about an hour) did not get a heavy-run slot. The
-  port-only smoke sees only quarantined modules (a context reaches the netlist only through the
-  pins, and the bench's I2C path takes each request's cycle from the internal register bus, so
-  no register access or operator call runs in that build). Icarus on the 807 k-cell netlist is
-  expected to need about 8 GB (from a 205 k-cell netlist: 2.0 GB, 0.26 s a cycle), so the upset
-  run compares against a recorded run, not a second instance. The platform's own
+- Netlist tests of routed blocks: X-start and upsets pass on this landing's trl_fc,
+  trl_i2c_target, trl_ctx_clear and trl_health netlists, and `gls-port` on its trl_fc; trl_health's
+  upset run has no mismatch output to check (its own mismatches go to VOTER_MISMATCH_CNT) and its
+  random register-read address seldom reaches a counter, so a flip's effect on the counters is
+  seldom seen; trl_pack_lane has no triplicated state (X-start only).
+- Netlist tests of the whole top (small, 813,157 cells): `make gls-top-xstart` and `gls-top-upset`
+  pass (Place and route); `gls-top-port` was not run on the netlist: its Verilator build was
+  stopped after 14 minutes in verilator_bin at 8.1 GB to leave memory for the upset run, and needs
+  a slot of its own (the same bench on the RTL passes). Its smoke loads one module through the pins
+  with writes only (the read request's cycle is not placed from the pins), so no register read or
+  operator call with a read runs on the netlist. The upset run flips 24 copy flops, not every one
+  of the 17,538, and compares with a recorded run, not a second instance (iverilog 8.6 GB, vvp
+  3.0 GB and 390 to 510 s for its 575 to 598 cycles). The platform's own
   `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes into memory;
   the netlist tests use `dv/gls/fakeregfile_128x64.v`, whose read timing follows the RTL wrapper.
 - The large build's runs through the I2C pins (`make test-long`: i2c_ops, i2c_ops_clear,
