@@ -145,7 +145,8 @@ case was worked through and fixed in the design or the specification.
        ``trl_health`` (1,008, no mismatch output: outputs only) forced to its inverse for a cycle,
        outputs equal an unflipped twin and a mismatch after each; ``make gls-top-upset``: 24 copy
        flops of the configuration and commit-FSM registers of the synthesized small top, outputs
-       equal a recorded run
+       equal a recorded run (weak: the idle stimulus never uses those registers, and the run
+       passes with the forces never released)
    * - S2
      - One upset in the single reset synchronizer resets all three copies of every register.
      - serious

@@ -439,9 +439,9 @@ the model's answer; no register read.
 | run | netlist | result | figures |
 |---|---|---|---|
 | `make gls-top-xstart` | small top, `make synth SYN_BUILD=small` of 5dcd56a (RTL as 3472a6e): 813,157 cells, check_tmr PASS (332 registers, 17,538 copy flops) | pass | 17,538 copy flops known after reset, `lane_data_o`, `lane_sof_o`, `i2c_sda_oe_o` and `alarm_o` known for 598 cycles (changed in 164), seed 1; iverilog 144 s, 8.6 GB; vvp 508 s, 3.0 GB |
-| `make gls-top-upset` | the same | pass | 24 flips, one at a time: outputs equal the X-start run's for 575 cycles (changed in 158); vvp 387 s, 3.0 GB |
+| `make gls-top-upset` | the same | pass, weak | 24 flips, one at a time: outputs equal the X-start run's for 575 cycles (changed in 158); vvp 387 s, 3.0 GB. On a scratch copy with the forces never released it passes too: in 575 idle cycles (no BCR, LINK_RESET, orbit wrap, command or corrected frame) those registers do not reach the outputs |
 | `make gls-top-port` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB (the machine's memory) |
-| `make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 523 s, run 16 s |
+| `make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 226 s, run 12 s |
 
 Each check was seen to fail on a scratch copy of the bench: with the copies' resets never applied
 `gls-xstart` fails (copy flops and outputs unknown), with a forced flop never released `gls-upset`
@@ -480,7 +480,9 @@ Features not yet built or not yet run:
   a slot of its own (the same bench on the RTL passes). Its smoke loads one module through the pins
   with writes only (the read request's cycle is not placed from the pins), so no register read or
   operator call with a read runs on the netlist. The upset run flips 24 copy flops, not every one
-  of the 17,538, and compares with a recorded run, not a second instance (iverilog 8.6 GB, vvp
+  of the 17,538, compares with a recorded run, not a second instance, and cannot fail on those
+  registers: its stimulus never uses them (with the forces never released it still passes), so it
+  shows only that one flip leaves the outputs alone, not that the voter masked it (iverilog 8.6 GB, vvp
   3.0 GB and 390 to 510 s for its 575 to 598 cycles). The platform's own
   `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes into memory;
   the netlist tests use `dv/gls/fakeregfile_128x64.v`, whose read timing follows the RTL wrapper.
