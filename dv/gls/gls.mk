@@ -12,7 +12,9 @@ gls: gls-xstart gls-upset gls-port
 GLS_BLOCK ?= small.trl_fc
 gls_top = $(word 2,$(subst ., ,$(GLS_BLOCK)))
 gls_dir = $(GLS_BUILD)/$(GLS_BLOCK)
-gls_netlist = $(CURDIR)/build/pnr/results/asap7/$(gls_top)/$(word 1,$(subst ., ,$(GLS_BLOCK)))/6_final.v
+# GLS_PNR: make pnr's results, here or in another tree.
+GLS_PNR ?= $(CURDIR)/build/pnr/results/asap7
+gls_netlist = $(GLS_PNR)/$(gls_top)/$(word 1,$(subst ., ,$(GLS_BLOCK)))/6_final.v
 
 # gls_run: directory, netlist, top, gen_dut options, test, vvp options.
 define gls_run
@@ -28,13 +30,15 @@ gls-xstart gls-upset: gls-%:
 	$(call gls_run,$(gls_dir),$(gls_netlist),$(gls_top),,$*,)
 
 # The whole small top, synthesized (1_2_yosys.v, hierarchical), one instance (two would not fit in
-# memory beside the other builds): X-start for GLS_TOP_CYCLES cycles; a run without flips recorded,
-# then GLS_TOP_FLIPS copy flops of the configuration registers and the commit FSM's state and command
-# (evenly spaced over their copies and bits) flipped one at a time, outputs against the record.
+# memory beside the other builds): X-start for GLS_TOP_CYCLES cycles, its outputs recorded; then
+# GLS_TOP_FLIPS copy flops of the configuration registers and the commit FSM's state and command
+# (evenly spaced over their copies and bits) flipped one at a time, outputs against that record
+# (same seed, so the same stimulus).
 GLS_TOP_NETLIST ?= $(CURDIR)/build/syn/results/asap7/trl_top/small/1_2_yosys.v
-GLS_TOP_CYCLES  ?= 400
 GLS_TOP_UPSET   ?= u_regfile\.(u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\.|u_commit\.(u_state|u_cmd)\.
 GLS_TOP_FLIPS   ?= 24
+# X-start length: the upset run's (FLIP_GAP 23 cycles a flip) and one gap more
+GLS_TOP_CYCLES  ?= $(shell echo $$((23 * ($(GLS_TOP_FLIPS) + 2))))
 GLS_TOP_DIR     := $(GLS_BUILD)/small.trl_top
 
 $(GLS_TOP_DIR)/tb.vvp: $(GLS_TOP_NETLIST) dv/gls/tb_netlist.sv dv/gls/gen_dut.py
@@ -44,14 +48,16 @@ $(GLS_TOP_DIR)/tb.vvp: $(GLS_TOP_NETLIST) dv/gls/tb_netlist.sv dv/gls/gen_dut.py
 	  $(GLS_CELLS) > $(@D)/iverilog.log 2>&1 || (grep -v "ifnone with an edge" $(@D)/iverilog.log; exit 1)
 	tail -1 $(@D)/iverilog.log
 
-gls-top-xstart: $(GLS_TOP_DIR)/tb.vvp
-	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +CYCLES=$(GLS_TOP_CYCLES) 2>&1 | tee $(GLS_TOP_DIR)/xstart.log
+$(GLS_TOP_DIR)/ref_outs.txt: $(GLS_TOP_DIR)/tb.vvp
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +CYCLES=$(GLS_TOP_CYCLES) +REF_OUT=$@.part 2>&1 | \
+	  tee $(GLS_TOP_DIR)/xstart.log
 	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/xstart.log
+	mv $@.part $@
 
-gls-top-upset: $(GLS_TOP_DIR)/tb.vvp
-	vvp -n $< +TEST=upset +NO_FLIPS +REF_OUT=$(GLS_TOP_DIR)/ref_outs.txt > $(GLS_TOP_DIR)/upset_ref.log 2>&1
-	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/upset_ref.log
-	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=upset +REF_IN=$(GLS_TOP_DIR)/ref_outs.txt 2>&1 | \
+gls-top-xstart: $(GLS_TOP_DIR)/ref_outs.txt
+
+gls-top-upset: $(GLS_TOP_DIR)/ref_outs.txt
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $(GLS_TOP_DIR)/tb.vvp +TEST=upset +REF_IN=$< 2>&1 | \
 	  tee $(GLS_TOP_DIR)/upset.log
 	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/upset.log
 
@@ -60,14 +66,14 @@ GLS_TB_DIR := $(GLS_BUILD)/tb_small_fc
 GLS_RTL    := $(filter-out rtl/trl_fc.sv,$(shell sed -e 's://.*::' -e '/^\s*$$/d' -e '/^+/d' \
                 rtl/trl_common.f rtl/trl_units.f))
 
-$(GLS_BUILD)/trl_fc_netlist.v: $(CURDIR)/build/pnr/results/asap7/trl_fc/small/6_final.v
+$(GLS_BUILD)/trl_fc_netlist.v: $(GLS_PNR)/trl_fc/small/6_final.v
 	@mkdir -p $(@D)
 	sed 's/^module trl_fc\b/module trl_fc_netlist/' $< > $@
 	grep -q '^module trl_fc_netlist ' $@
 
 $(GLS_TB_DIR)/Vtb_top: $(GLS_BUILD)/trl_fc_netlist.v dv/gls/trl_fc_netlist_wrap.sv $(TB_SV) $(TB_INCS) $(TB_SVA)
 	@mkdir -p $(@D)
-	verilator $(subst -j $(TB_JOBS),-j 3,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
+	verilator $(subst -j $(TB_JOBS),-j 2,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
 	  +define+TRL_BUILD_SMALL +define+TB_FC_NETLIST --Mdir $(@D) $(GLS_RTL) dv/gls/trl_fc_netlist_wrap.sv \
 	  $(GLS_BUILD)/trl_fc_netlist.v $(GLS_CELLS) $(TB_SVA) $(TB_SV) $(abspath $(TB_MODEL_SRC)) \
 	  > $(@D)/verilator.log 2>&1 || (tail -40 $(@D)/verilator.log; exit 1)
@@ -76,19 +82,22 @@ gls-port: $(GLS_TB_DIR)/Vtb_top
 	$< +TEST=smoke +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 | tee $(GLS_BUILD)/port.log | tail -5
 	grep -q '^RESULT PASS' $(GLS_BUILD)/port.log
 
-# The small top bench with the whole small top's netlist as its DUT: smoke through the ports only
-# (TB_TOP_NETLIST compiles every backdoor out and refuses the other tests). GLS_TOP_PORT_SRC='-f
-# rtl/trl_small.f' with another GLS_TOP_PORT_DIR builds the same bench on the RTL.
+# The small top bench with the whole small top's netlist as its DUT: smoke through the ports only,
+# module 0 staged and committed over I2C (TB_TOP_NETLIST compiles every backdoor out and refuses the
+# other tests). GLS_TOP_PORT_SRC='-f rtl/trl_small.f' with another GLS_TOP_PORT_DIR builds the same
+# bench on the RTL. The build alone: make <GLS_TOP_PORT_DIR>/Vtb_top.
 GLS_TOP_PORT_DIR ?= $(GLS_BUILD)/tb_small_top
 GLS_TOP_PORT_SRC ?= rtl/trl_pkg.sv rtl/trl_regfile_pkg.sv $(GLS_TOP_NETLIST) $(GLS_CELLS)
 
 .PHONY: gls-top-port
-gls-top-port:
+$(GLS_TOP_PORT_DIR)/Vtb_top: $(filter %.v %.sv,$(GLS_TOP_PORT_SRC)) $(TB_RTL_DEPS) $(TB_SV) $(TB_INCS) $(TB_MODEL_SRC)
 	@mkdir -p $(GLS_TOP_PORT_DIR)
 	verilator $(subst -j $(TB_JOBS),-j 2,$(TB_VFLAGS)) -MAKEFLAGS "$(TB_MAKEFLAGS)" -Wno-SPECIFYIGN -Wno-lint -Wno-style \
 	  +define+TRL_BUILD_SMALL +define+TB_TOP_NETLIST --Mdir $(GLS_TOP_PORT_DIR) $(GLS_TOP_PORT_SRC) $(TB_SV) \
 	  $(abspath $(TB_MODEL_SRC)) > $(GLS_TOP_PORT_DIR)/verilator.log 2>&1 || (tail -40 $(GLS_TOP_PORT_DIR)/verilator.log; exit 1)
 	grep -h '^- Verilator: Walltime' $(GLS_TOP_PORT_DIR)/verilator.log
+
+gls-top-port: $(GLS_TOP_PORT_DIR)/Vtb_top
 	/usr/bin/time -f "run: %e s, %M kB" $(GLS_TOP_PORT_DIR)/Vtb_top +TEST=smoke +SEED=1 +verilator+rand+reset+2 \
 	  +verilator+seed+1 2>&1 | tee $(GLS_TOP_PORT_DIR)/port.log | tail -6
 	grep -q '^RESULT PASS' $(GLS_TOP_PORT_DIR)/port.log

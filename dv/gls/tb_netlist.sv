@@ -35,7 +35,7 @@ module tb_netlist;
   bit ref_write = 0;
   bit no_flips;
 
-  // NUM_DUTS, TOP_LEVEL, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, stim, g_dut[0]
+  // NUM_DUTS, TOP_LEVEL, HAS_MISMATCH, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, stim, g_dut[0]
   // (reference) and g_dut[1] (flipped) with their outs and mismatch words, check_copies_known,
   // show_upset, flip_copy, release_copy.
   `include "tb_netlist_dut.svh"
@@ -58,7 +58,7 @@ module tb_netlist;
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "xstart";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2);
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = FLIP_GAP * (NUM_COPY_FLOPS + 2) + 2000;
     no_flips = $test$plusargs("NO_FLIPS");
     if ($value$plusargs("REF_OUT=%s", ref_file)) begin
       ref_fd = $fopen(ref_file, "w");
@@ -80,6 +80,10 @@ module tb_netlist;
     rst_tmr_n = '1;
     @(posedge clk);
     #0.1 check_copies_known();
+    if (test == "upset" && NUM_UPSET_FLOPS == 0) begin
+      $display("ERROR no copy flop to flip: the block has no triplicated state");
+      errors++;
+    end
     if (test == "upset") begin
       repeat (FLIP_GAP) @(posedge clk);
       for (int i = 0; i < NUM_UPSET_FLOPS; i++) begin
@@ -92,7 +96,7 @@ module tb_netlist;
         @(posedge clk);
         if (!no_flips) #0.1 release_copy(i);
         repeat (FLIP_GAP - 1) @(posedge clk);
-        if (!TOP_LEVEL && !no_flips && mismatch_cycles == seen) begin  // each flip reported; the top has no port for it
+        if (HAS_MISMATCH && !no_flips && mismatch_cycles == seen) begin  // each flip reported
           $display("ERROR flip %0d: no mismatch", i);
           errors++;
         end
@@ -100,6 +104,8 @@ module tb_netlist;
     end else begin
       repeat (cycles) @(posedge clk);
     end
+    if (!HAS_MISMATCH && test == "upset")
+      $display("NOTE no mismatch output: flips judged on the outputs only, not on their report");
     $display("FIGURE %s seed %0d: %0d copy flops, %0d flips, %0d mismatch cycles, %0d cycles, outputs changed in %0d",
              test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, test == "upset" ? FLIP_GAP * (NUM_UPSET_FLOPS + 1) : cycles,
              output_changes);
