@@ -36,20 +36,37 @@ run against the model, no known failure; coverage report in Coverage; ``make mut
    operator calls through the pins: ctx_stage (720-byte image, STAGE_CRC), ctx_commit at-orbit, ctx_quarantine, ctx_clear with every word read back as zero | small build: SWAP at the model's crossing, RESULT COMMITTED; CLEAR_DONE, every word read 0; 220,238 and 209,410 frames, 0 mismatches (799 and 761 bytes on the pins) | ``make test`` (``small/i2c_ops``, ``small/i2c_ops_clear``)
    a write to a reserved address or a locked context is refused with NACK and a sticky code; I2C events (partial words, time-out) in ERR_CODE and ERR_STATUS | against the model, through the pins; refused context-window reads answered with their code (small build) | ``make test`` (``i2c_regs``, ``i2c_partial``, ``i2c_wdog``, ``ctx_read_refused``, ``ctx_read_reserved``); ``unit_i2c``
    SWAP unreachable without a passing check; the packer's guarantee and no lost or duplicated packet (3 modules) | proved unbounded, every frame (Formal) | ``make formal``
-   no reset needed after a transient: a phase forced outside 0..9 | 6 restarts a run under traffic (one in ARMED, one in a staging clear): every lane frame from crossing 6 of each new lock and every register read equal to the model; also every restart on phase 1 and on phase 9 | ``make test`` (``small/phase_restart``, ``large/phase_restart``)
+   no reset needed after a transient: a phase forced outside 0..9 | ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
 
 ``make test-long`` (outside CI; the large build's runs through the I2C pins: i2c_ops,
 i2c_ops_clear, i2c_regs) has not been run to the end. This landing's attempt (nice 19, two at a
 time on the loaded machine): i2c_regs reached crossing 140,484 and i2c_ops_clear 133,573 with no
 error (about 640 cycles per CPU second) when they were stopped; i2c_ops did not start.
 
-Found by new tests this landing and fixed where the specification put the fault:
-``large/ctx_read_refused`` (model: ERR_CODE and ERR_STATUS.REG clears act at once),
-``ctx_cov_poison`` (model: POISON_SWAPPED recorded when seen), ``cover_walk`` (model: row 8's
-parameter word is in both views), ``phase_restart`` small (trl_fc: a strobe judged by the phase
-shown on the next cycle, which a force on phase 1 changed) and large (trl_pack: a descriptor
-handed over on a phase forced on phase 9 was sent in crossing 1 of the new lock and moved D and
-s).
+Found by new tests of this landing and fixed where the specification put the fault:
+``voter_cycles`` (trl_health: VOTER_MISMATCH_CNT counted the cycle a unit's report arrived, 2 to 5
+cycles after the upset by unit; the reports now arrive aligned, 4 cycles after it, so it counts
+the cycles in which copies differ), ``restart_ctx`` (trl_ctx_clear: a module clear's wait counted
+phase-1 stamps, not steps, and started a step early after a restart), ``restart_miss`` (trl_in: a
+missing beat of an arrival cut by a restart was judged only with its last beat, so never counted),
+``ctx_clear_phase`` (trl_ctx_commit: a module CLEAR on phase 0 of a RETURN step that starts no
+staging zeroing was refused as clear busy, the cause of an earlier walk's disagreement; model:
+RETURN ended only with the clear engine free), ``ctx_load_scrub`` (model: a backdoor bank load
+took effect at phase 0 of the newest crossing, not on its cycle; Test access now rules that a
+scrub write-back under way writes its old word over a load). The specification now settles the
+training reads (TRAIN_LEN in force at the window's start, the frames of a window held by a fault,
+TRAIN_DROP_CNT at a restart: ``train_len``, ``train_restart``, ``train_wdog``) and the phase
+restart's cut work (``restart_ctx``). The copy checks compare what the specification requires:
+``a_copy_write`` each copy row at the write port, ``a_copy_equal`` decoded data at RETURN (a
+planted copy fault, one bit wrong in a word of each row or a row not copied, still fires them).
+New directed tests hit the last open cover bins (``ctx_cov_bcr_clear``, ``ctx_cov_corr_test``,
+``i2c_cover``, ``i2c_wdog_high``, the unit I2C bench's ``broken`` part).
+
+Found by the previous landing's new tests and fixed: ``large/ctx_read_refused`` (model: ERR_CODE
+and ERR_STATUS.REG clears act at once), ``ctx_cov_poison`` (model: POISON_SWAPPED recorded when
+seen), ``cover_walk`` (model: row 8's parameter word is in both views), ``phase_restart`` small
+(trl_fc: a strobe judged by the phase shown on the next cycle) and large (trl_pack: a descriptor
+handed over on a phase forced on phase 9 was sent in crossing 1 of the new lock).
 
 Formal
 ======
@@ -260,18 +277,36 @@ bits, 45,288 copy flops, 3 reset synchronizers, 4 reset voters** (2 min).
 of that netlist (the flow's ``synth-report``, ideal clocks, WC): WNS -2,702.6 ps, TNS
 -112,238,456 ps, all of it on the unbuffered reset tree: the worst path runs from
 ``g_rst[0].u_sync`` through its voter's output NAND2 (fan-out 1,760, 6.5 ns slew) to the scrubber
-flags of bank 0. The flow's report does not separate the data paths, and the run's OpenROAD step
-was stopped after 31 minutes and 13 GB (its report sections after ``report_checks`` not written),
-so no data-path WNS of the full-size top exists; the unit and small-top figures below are the
-data-path figures.
+flags of bank 0; that report's OpenROAD step was stopped after 31 minutes and 13 GB.
+
+Data paths of the same netlist (``make -C syn synth-datapath SYN_BUILD=large``:
+``syn/synth_datapath.tcl``, OpenROAD on the synthesized database, WC, ideal clocks, the paths
+through the four voted reset nets set aside for this report only; 7 min 47 s, 10.3 GB):
+**WNS -1,187.0 ps, TNS -41,122,217.2 ps: a miss.** The worst endpoints are the input stage of
+every trl_in module (``u_in.g_module[m].u_module.diff_q``), from trl_fc's phase register
+(``u_fc.u_phase``): the phase decode reaches the twelve modules through two unbuffered nets (a
+fan-out of 148 with a 1,826 ps slew, then 50 with 1,230 ps), about 1.9 ns of the 3.6 ns path; the
+rest is the module's own logic, about 0.9 ns. The flow buffers such nets at placement, which the
+full-size top has not had, so the figure after buffering is not known; the RTL answer is a
+registered copy of the timing signals per module, so that no chip-wide net ends in logic (not
+done).
 
 - ``make synth`` (SYN_BUILD=large, the default) runs **unit by unit**: each unit of ``trl_top`` as its
   own top from the same config and SDC (read_slang flattens the interface ports).
 - ``make synth SYN_BUILD=small`` runs the whole small top (4 modules), every path between units
   included.
 
-Small build, whole top (``make synth SYN_BUILD=small``, RTL of commit 4d355bf: two landings
-old, before the register-file split, the I2C watchdog change and this landing's RTL changes):
+Small build, whole top (``make synth SYN_BUILD=small``, RTL of commit 5dcd56a, the same as
+3472a6e's; 1 h 8 min Yosys, 2.1 GB, then 21 min and 4.7 GB for the flow's report, on the loaded
+machine): **813,157 cells, 110,799.9 um2**; ``syn/check_tmr.py`` PASS (332 triplicated registers,
+5,846 bits, 17,538 copy flops, 3 reset synchronizers, 4 reset voters). The flow's report: WNS
+-253.5 ps at WC, on the reset tree (a voter's MAJ cell driving 1,219 loads). Data paths (``make -C
+syn synth-datapath SYN_BUILD=small``, 3 min 18 s): **WNS +341.2 ps, TNS 0** at WC; the ten worst
+endpoints (+341.2 to +358.4 ps) are the commit FSM's step counter and flags (``u_ctx.u_commit``)
+from trl_fc's phase register.
+
+Per unit, from the earlier small-top run (RTL of 4d355bf, before the register-file split, the I2C
+watchdog change and the fast-command input register):
 
 .. csv-table::
    :header-rows: 1
@@ -288,14 +323,8 @@ old, before the register-file split, the I2C watchdog change and this landing's 
    trl_fc, glue, reset tree | 3,122 | 491.7
    **trl_top** | **806,704** | **109,897.5 (32.8 % sequential)**
 
-- WNS at WC after synthesis, reset tree set aside: **+307.0 ps**, TNS 0. The ten worst endpoints
-  (+307.0 ps) are the scrubber's uncorrectable flags of bank 2: trl_fc phase register, phase
-  decode, the context store's step, the commit FSM's clear start, a bank's write-port choice.
-  ``u_ctx/u_quarantine`` +312.4 ps (the long control path through the register file's write check
-  and accept, the SWAP block and the quarantine next state); from ``fc_strobe_i`` +401.1 ps; every
-  endpoint of trl_mac, trl_in, trl_pack, trl_fmt, trl_i2c and trl_fc above +594 ps.
-- 331 triplicated registers (17,508 copy flops) kept by check_tmr. Yosys 1 h 10 min wall on a
-  loaded machine, 2.1 GB peak.
+That run's WNS at WC, reset tree set aside: +307.0 ps (the scrubber's uncorrectable flags of bank
+2, from the phase register); from ``fc_strobe_i`` +401.1 ps.
 
 Large build, unit by unit (``make synth``, the previous landing's RTL: before this landing's
 fast-command input register, 20-bit deficits and phase restart):
@@ -319,10 +348,9 @@ trl_mac large did not finish: the first run was killed by the kernel's OOM kille
 the previous landing was made. Its lanes do not depend on N, so they are the RTL of the small top's four
 trl_mac modules, where no endpoint is below +594 ps; expected size about 1.19 M cells.
 
-The trl_ctx worst path is the small top's, from the ``timing.xing_start`` port; in the small top
-that signal arrives about 160 ps after the 500 ps budget, so the whole large top would leave
-roughly +110 ps there (an estimate: the full-size top's timing above does not separate its data paths). No setup path fails, so
-no RTL was changed for timing.
+The unit runs time each unit's ports against the 500 ps budget of the SDC, so the paths from the
+phase register into the units are cut there; the full-size top's data-path figure above is the
+one that joins them.
 
 Place and route
 ===============
@@ -397,23 +425,42 @@ TB_FC_NETLIST, and that build refuses every other test).
    ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), this landing's netlist (3472a6e) | pass, weak | 270 flips, outputs unchanged; random pins never address the target, so its outputs changed in 6 cycles only
    ``make gls-xstart GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), this landing's netlist (3472a6e) | pass | 81 copy flops known, outputs known for 1,909 cycles (changed in 346), seed 1
    ``make gls-upset GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), this landing's netlist (3472a6e) | pass | 81 flips (every copy of the clear engine's registers): outputs unchanged, a mismatch after each, seed 1
-   ``make gls-port`` | trl_fc (small) of commit 2dda5c3 (before its input register) in the small top | pass | ``smoke`` seed 1: 231 lane frames against the model, 0 mismatches (bench build 23 minutes on the loaded machine)
+   ``make gls-xstart GLS_BLOCK=small.trl_health`` | trl_health (small), netlist of 3472a6e (before the mismatch-report alignment) | pass | 1,008 copy flops known, outputs known for 25,230 cycles (changed in 9,044), seed 1; 164 s, 54 MB
+   ``make gls-upset GLS_BLOCK=small.trl_health`` | the same | pass, weak | 1,008 flips, one at a time: the two instances' outputs equal in 23,207 cycles (changed in 8,330); no mismatch output, so no flip's report is checked, and the random ``health.rd_addr`` seldom reads a counter; 228 s, 54 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_pack_lane`` | trl_pack_lane (small), netlist of 1b446e5 | pass | no triplicated state; outputs known for 2,046 cycles (changed in 315), seed 1; 7 s, 30 MB
+   ``make gls-upset GLS_BLOCK=small.trl_pack_lane`` | the same | fails, as written | no copy flop to flip (the run says so)
+   ``make gls-port`` | trl_fc (small), netlist of 3472a6e, in the small top | pass | ``smoke`` seed 1: 231 lane frames against the model, 0 mismatches; bench build 783 s (Verilator, -j 2), run 0.6 s
+   ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 598 cycles (changed in 164), seed 1; iverilog 144 s, 8.6 GB; vvp 508 s, 3.0 GB
+   ``make gls-top-upset`` | the same | pass, weak | 24 flips, one at a time: outputs equal the X-start run's for 575 cycles (changed in 158); vvp 387 s, 3.0 GB; on a scratch copy with the forces never released it passes too (below)
+   ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run
+   ``make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...`` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 226 s, run 12 s
+
+Whole small top (``GLS_TOP_NETLIST=`` the ``1_2_yosys.v`` of ``make synth SYN_BUILD=small``): one
+instance in Icarus, fast-command lock on IDLE strobes, idle I2C, random module inputs.
+``gls-top-xstart``: as ``gls-xstart``, and its outputs are recorded; ``gls-top-upset``: 24 copy
+flops of CTRL, ORBIT_LEN, BCR_VALUE, TRAIN_LEN and the commit FSM's state and command (evenly
+spaced over their bits and copies) flipped one at a time, 23 cycles apart, the outputs against
+that record (same seed, same stimulus); the top has no mismatch port, so no flip's report is
+checked. ``gls-top-port``: the small top bench (Verilator) on the netlist, ``smoke`` seed 1 with
+module 0 staged and committed through the I2C pins (a sparse image: one layer-1 tap, one layer-2
+weight, a bias and SHIFT_L2; 53 bytes), every lane frame against the model; each write reaches
+the model on the cycle the pins place it (130 cycles after the SCL rise of the word's last bit,
+every write held to phases 3..6), its ACK against the model's answer; no register read. A block
+without a mismatch output (trl_health) is judged on its outputs only, and a block with no
+triplicated state fails ``gls-upset``, each run saying so; ``GLS_PNR`` names another tree's
+``make pnr`` results.
 
 Each check was seen to fail on a scratch copy of the bench: with the copies' resets never applied
-``gls-xstart`` fails (copy flops and outputs unknown), with a forced flop never released ``gls-upset``
-fails (outputs differ once two copies of a bit are forced). ``gls-port`` was not run against a
-planted netlist fault (one more bench build).
+``gls-xstart`` fails (copy flops and outputs unknown), with a forced flop never released
+``gls-upset`` fails (outputs differ once two copies of a bit are forced; on trl_health from flip
+105 on; with one instance against a recorded run, on trl_fc from flip 19 on). ``gls-top-upset``
+does not: in its 575 idle cycles (no BCR, LINK_RESET, orbit wrap, command or corrected frame) its
+24 registers do not reach the outputs, so it shows that one flip leaves the outputs alone, not
+that the voter masked it. The whole-top smoke with its context load fails on a scratch copy of
+the RTL whose neuron rounding is dropped (``trl_mac_requant``: aligned crossing 14,928, latent 0
+expected 2, seen 1), which the earlier quarantined-only smoke could not see. ``gls-port`` was not
+run against a planted netlist fault.
 
-Not run (README, Known issues): ``make gls-xstart`` refuses trl_health (the bench needs a block
-with a voter-mismatch output, and trl_health has none), so that routed block has no netlist test.
-The whole top's netlist tests, ``make gls-top-xstart``, ``gls-top-upset`` (24 copy flops of CTRL,
-ORBIT_LEN, BCR_VALUE, TRAIN_LEN and the commit FSM) and ``gls-top-port`` (the small top bench on
-the netlist, smoke through the ports), are written and were tried on the RTL and on hand-made
-netlists only: the small top's synthesis (about an hour) did not get a heavy-run slot. The
-port-only smoke sees only quarantined modules (a context reaches the netlist only through the
-pins, and the bench's I2C path takes each request's cycle from the internal register bus, so no
-register access or operator call runs in that build). Icarus on the 807 k-cell netlist is
-expected to need about 8 GB (from a 205 k-cell netlist: 2.0 GB, 0.26 s a cycle), so the upset run
-compares against a recorded run, not a second instance. The platform's own
-``fakeregfile_128x64.v`` has pins unlike its Liberty and LEF views and ORs writes into memory; the
-netlist tests use ``dv/gls/fakeregfile_128x64.v``, whose read timing follows the RTL wrapper.
+The platform's own ``fakeregfile_128x64.v`` has pins unlike its Liberty and LEF views and ORs
+writes into memory; the netlist tests use ``dv/gls/fakeregfile_128x64.v``, whose read timing
+follows the RTL wrapper.
