@@ -536,15 +536,15 @@ task automatic test_ctx_cov_wdog();
   commit_finish(m, k, j, CTX_RESULT_COMMITTED, "ctx_cov_wdog commit after the trips");
 endtask
 
-// ================================================================ BCR with clear busy and training
+// ================================================================ BCR, RESYNC with clear busy and training
 // Context cross bins of a BCR in SWAP (target quarantined by QUARANTINE in SWAP) and in COPY
 // (target released at the SWAP), each while a module clear of another bank b is busy and the
 // frame is a training frame (Commit timing: SWAP after steps j..j+2, COPY after j+3, j+4;
 // Clear: a module clear starts at s >= u + 4, u the last frame of b stamped unquarantined, and is
 // busy from its command's step). b is quarantined one step before its CLEAR, so the clear waits
 // for two steps and is busy over both crossings of the bin. Training: LINK_RESET at j - 4 with
-// TRAIN_LEN 16. Staging by backdoor; frames and reads against the model; the run fails if its
-// bin stays unhit.
+// TRAIN_LEN 16. Then RESYNC in SWAP the same way, with training and without (no LINK_RESET).
+// Staging by backdoor; frames and reads against the model; the run fails if its bin stays unhit.
 function automatic int ctx_bin(input int cs, input int ts, input int fcc, input int cb, input int tr);
   return (((cs * COV_TARGET + ts) * COV_FC + fcc) * 2 + cb) * 2 + tr;
 endfunction
@@ -561,19 +561,22 @@ task automatic test_ctx_cov_bcr_clear();
   int bin;
   reg_op op;
   reg_op clr;
-  string names[2] = '{"SWAP, target quarantined", "COPY, target active"};
+  string names[4] = '{"SWAP, target quarantined", "COPY, target active",
+                      "SWAP, target quarantined, RESYNC", "SWAP, target quarantined, RESYNC, no training"};
+  int code;
   m = lcg_range(rng, 0, NUM_MODULES - 1);
   b = (m + lcg_range(rng, 1, NUM_MODULES - 1)) % NUM_MODULES;
   make_image(32'h5600, -1, img);
-  for (int c = 0; c < 2; c++) begin
+  for (int c = 0; c < 4; c++) begin
+    code = (c < 2) ? int'(FC_BCR) : int'(FC_RESYNC);
     orbit_setup(24);  // the BCRs below move the orbit: its origin again
     stage_open(m);
     stage_fill(img, 0);
     commit_at(m, commit_xing_for(8), k, j);
-    fc_sched[j-4] = FC_LINK_RESET;  // frames j - 4 .. j + 11 training (TRAIN_LEN 16)
-    if (c == 0) begin
-      fc_sched[j+1] = FC_BCR;
-      fc_sched[j+2] = FC_BCR;
+    if (c != 3) fc_sched[j-4] = FC_LINK_RESET;  // frames j - 4 .. j + 11 training (TRAIN_LEN 16)
+    if (c != 1) begin
+      fc_sched[j+1] = code;
+      fc_sched[j+2] = code;
       ctx_cmd_at(j - 1, 3, CTX_OP_QUARANTINE, b, 0, op);
       ctx_cmd_at(j, 3, CTX_OP_CLEAR, b, 0, clr);  // starts at step j + 2, busy after j .. j + 2
       ctx_cmd_at(j + 1, 3, CTX_OP_QUARANTINE, m, 0, op);  // frames j + 1.. of m quarantined
@@ -583,16 +586,16 @@ task automatic test_ctx_cov_bcr_clear();
       ctx_cmd_at(j + 1, 3, CTX_OP_QUARANTINE, b, 0, op);
       ctx_cmd_at(j + 2, 3, CTX_OP_CLEAR, b, 0, clr);  // starts at step j + 4, busy after j + 2 .. j + 4
     end
-    commit_finish(m, k, j, CTX_RESULT_COMMITTED, {"ctx_cov_bcr_clear BCR in ", names[c]});
+    commit_finish(m, k, j, CTX_RESULT_COMMITTED, {"ctx_cov_bcr_clear ", names[c]});
     poll_clear_done(step_of(clr), 10, v, n_busy);
     run_xings(LATENCY_XINGS + 2);  // the bin's frames sampled
-    bin = (c == 0) ? ctx_bin(CS_SWAP, 0, 1, 1, 1) : ctx_bin(CS_COPY, 1, 1, 1, 1);
-    $display("FIGURE ctx_cov_bcr_clear: BCR in %s with CLEAR %0d busy and training: %0d frames in the bin",
-             names[c], b, cov_hits[bin]);
-    if (cov_hits[bin] == 0) fail($sformatf("BCR in %s, clear busy, training: bin not reached", names[c]));
+    bin = (c == 1) ? ctx_bin(CS_COPY, 1, 1, 1, 1) : ctx_bin(CS_SWAP, 0, (c < 2) ? 1 : 2, 1, int'(c != 3));
+    $display("FIGURE ctx_cov_bcr_clear: %s with CLEAR %0d busy: %0d frames in the bin", names[c], b,
+             cov_hits[bin]);
+    if (cov_hits[bin] == 0) fail($sformatf("%s, clear busy: bin not reached", names[c]));
     // b (cleared) and m back to their banks and released while IDLE
     reload_bank(b);
-    if (c == 0) reload_bank(m);
+    if (c != 1) reload_bank(m);
     set_state('0, '0);
   end
 endtask
@@ -600,7 +603,7 @@ endtask
 // ================================================================ register cross in CHECKING, ARMED
 // Register cross bins with every module active, TEST commands with a nonzero TEST_PATTERN and a
 // corrected frame: CTRL.REPORT_CORRECTED clear in CHECKING on a short and a long orbit, set in
-// ARMED on a short one. CHECKING holds frames k and k + 1 of a COMMIT at step k, ARMED from
+// ARMED on a short one; then CHECKING on a short orbit with no corrected frame (no flip). CHECKING holds frames k and k + 1 of a COMMIT at step k, ARMED from
 // k + 2 (Commit timing); a single-bit flip into an own layer-2 word of row 4..9 landing on
 // (t+3, 4) is presented in frame t's layer-2 view (Streams and selects; Scrub and upsets), the
 // model gives the flags. Staging by backdoor; the commit ends by ABORT.
@@ -616,14 +619,15 @@ task automatic test_ctx_cov_corr_test();
   int bin;
   bit rc;
   bit long_orbit;
-  string names[3] = '{"CHECKING, short orbit, REPORT_CORRECTED 0",
-                      "CHECKING, long orbit, REPORT_CORRECTED 0",
-                      "ARMED, short orbit, REPORT_CORRECTED 1"};
+  string names[4] = '{"CHECKING, short orbit, REPORT_CORRECTED 0, corrected frame",
+                      "CHECKING, long orbit, REPORT_CORRECTED 0, corrected frame",
+                      "ARMED, short orbit, REPORT_CORRECTED 1, corrected frame",
+                      "CHECKING, short orbit, REPORT_CORRECTED 0, no corrected frame"};
   m = lcg_range(rng, 0, NUM_MODULES - 1);
   make_image(32'h5700, -1, img);
   reg_write(REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 1),
             32'(lcg_range(rng, 1, 32'h07FF_FFFF)), 0);
-  for (int c = 0; c < 3; c++) begin
+  for (int c = 0; c < 4; c++) begin
     rc = c == 2;
     long_orbit = c == 1;
     reg_write(REG_CTRL, 32'(rc), 0);
@@ -636,7 +640,7 @@ task automatic test_ctx_cov_corr_test();
     fc_sched[t0+1] = FC_TEST;
     commit_at(m, x, k, j);
     if (k != x) fail($sformatf("COMMIT requested for step %0d, applied at %0d", x, k));
-    for (int t = t0; t < t0 + 2; t++) begin
+    for (int t = t0; t < t0 + 2 && c != 3; t++) begin
       run_to(t + 3, 5);  // lands in (t+3, 4)
       bank_flip((m + 1 + t) % NUM_MODULES, CTX_WORDS * lcg_range(rng, 4, 9) + lcg_range(rng, 1, CTX_L2_WORDS),
                 CODEWORD_BITS'(1) << lcg_range(rng, 0, CODEWORD_BITS - 1));
@@ -647,9 +651,9 @@ task automatic test_ctx_cov_corr_test();
     poll_state(CS_LOADING, 2, v);
     ctx_cmd(CTX_OP_ABORT, 0, 0);  // LOADING to IDLE
     run_xings(LATENCY_XINGS + 2);
-    bin = (((((int'(rc) * CREG_CORR + 1) * CREG_MODS + 2) * CREG_ORBIT + int'(long_orbit)) *
+    bin = (((((int'(rc) * CREG_CORR + int'(c != 3)) * CREG_MODS + 2) * CREG_ORBIT + int'(long_orbit)) *
            CREG_TEST + 2) * CREG_COMMIT) + ((c == 2) ? 3 : 2);
-    $display("FIGURE ctx_cov_corr_test: %s, all active, TEST with a pattern, corrected frame: %0d frames in the bin",
+    $display("FIGURE ctx_cov_corr_test: %s, all active, TEST with a pattern: %0d frames in the bin",
              names[c], creg_hits[bin]);
     if (creg_hits[bin] == 0) fail($sformatf("%s: register cross bin not reached", names[c]));
   end
