@@ -9,13 +9,12 @@ the commit that gave it; the headline figures and the one list of known issues a
 Tests and targets
 =================
 
-Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit 839622a; the later
-commits change documents, ``syn/`` and the netlist-only parts of the bench, which CI does not
-build): **passed**; lint and elab clean on both builds, ``model-test`` 317 of 317, ``make formal``
-13 of 13, unit benches 12 of 12 (trl_pack N = 12, 4, 3 and trl_i2c, three seeds each,
-instrumented), top level **178 of 178 runs passed** (``dv/tb/tests.txt``), every frame of every
-run against the model, no known failure; coverage report in Coverage; ``make mutants`` 28 killed,
-1 equivalent, 1 waived, 0 survived.
+Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit 36b9bc7): lint and
+elab clean on both builds, ``model-test`` 344 of 344, ``make formal`` 13 of 13, unit benches 12 of
+12 (trl_pack N = 12, 4, 3 and trl_i2c, three seeds each, instrumented), top level **196 of 196
+runs passed** (``dv/tb/tests.txt``), every frame of every run against the model, no known
+failure; ``make mutants`` 28 killed, 1 equivalent, 1 waived, 0 survived; the coverage report
+failed on three cover bins no run reached (Coverage), which commit 225003e's test cases reach.
 
 .. csv-table::
    :header-rows: 1
@@ -38,10 +37,11 @@ run against the model, no known failure; coverage report in Coverage; ``make mut
    SWAP unreachable without a passing check; the packer's guarantee and no lost or duplicated packet (3 modules) | proved unbounded, every frame (Formal) | ``make formal``
    no reset needed after a transient: a phase forced outside 0..9 | ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
 
-``make test-long`` (outside CI; the large build's runs through the I2C pins: i2c_ops,
-i2c_ops_clear, i2c_regs) has not been run to the end. This landing's attempt (nice 19, two at a
-time on the loaded machine): i2c_regs reached crossing 140,484 and i2c_ops_clear 133,573 with no
-error (about 640 cycles per CPU second) when they were stopped; i2c_ops did not start.
+``make test-long`` (outside CI; the large build's runs through the I2C pins), commit 5dcd56a
+(before this landing's RTL fixes), nice 19 beside the other work: **3 of 3 passed**, 6,684 s of
+simulator CPU. ``i2c_ops`` (2,476 s of CPU): ctx_stage, COMMIT 5 requested in crossing 212,145,
+SWAP at aligned crossing 212,159, 799 bytes on the pins; ``i2c_ops_clear`` (2,237 s): 761 bytes;
+``i2c_regs`` (1,972 s): 695 bytes; every frame against the model.
 
 Found by new tests of this landing and fixed where the specification put the fault:
 ``voter_cycles`` (trl_health: VOTER_MISMATCH_CNT counted the cycle a unit's report arrived, 2 to 5
@@ -124,7 +124,8 @@ blocks, ``branch``: arms). Exclusions, each with its reason: ``dv/cov/cov_waiver
 functions evaluated at elaboration only, among them trl_ctx_check's CRC and range-mask tables; the
 deficit clamps the Packer section's bound keeps out of reach). A unit, the total or the cover bins
 below goal pass only as a listed miss (``miss`` lines of ``dv/cov/waivers.txt``), printed as one.
-Clean-clone CI run of 839622a:
+The sums leave out the bench code of ``dv/sva`` (checkers, formal properties and, from this
+landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of 36b9bc7:
 
 .. csv-table::
    :header-rows: 1
@@ -132,27 +133,33 @@ Clean-clone CI run of 839622a:
 
    unit | lines | branches
    trl_fc | 18/18, 100.0 % | 8/8, 100.0 %
-   trl_in | 15/15, 100.0 % | 30/30, 100.0 %
-   trl_mac | 40/40, 100.0 % | 48/48, 100.0 %
+   trl_in | 16/16, 100.0 % | 34/34, 100.0 %
+   trl_mac | 39/39, 100.0 % | 46/46, 100.0 %
    trl_fmt | 16/16, 100.0 % | 14/14, 100.0 %
-   trl_pack | 138/138, 100.0 % | 111/118, 94.1 %
-   trl_ctx | 161/166, 97.0 % | 151/158, 95.6 %
-   trl_i2c with the register file | 134/141, 95.0 % | 160/168, 95.2 %
-   trl_health | 14/14, 100.0 % | 22/22, 100.0 %
-   shared: trl_top, reset tree, TMR register | 207/224, 92.4 % | 20/22, 90.9 %
-   **total** | **743/772, 96.2 %** | **564/588, 95.9 %**
+   trl_pack | 126/126, 100.0 % | 101/104, 97.1 %
+   trl_ctx | 150/155, 96.8 % | 137/144, 95.1 %
+   trl_i2c with the register file | 127/133, 95.5 % | 157/164, 95.7 %
+   trl_health | 17/17, 100.0 % | 24/24, 100.0 %
+   shared: trl_top, reset tree, TMR register | 188/201, 93.5 % | 0/0
+   **total** | **697/721, 96.7 %** | **521/538, 96.8 %**
 
-Cover bins (the context cross, now 336 bins: commit state x the target quarantined or not x fc
-class x clear busy x training, since which bank an active target reads is fixed by the commit
-state and checked by ``a_view_bank``; the register cross, 360 bins; the bound checkers' cover
-properties): **864 hit, 0 excluded, 16 neither hit nor excluded** (a listed miss: 5 cross bins
-that can occur and are not yet hit, 11 I2C checker covers), 0 hit although excluded. The
-``cover_walk`` runs (10 seeds) walk the commit FSM through every state under every fast-command
-class. The uncovered lines and arms are written to ``build/cov/holes.txt`` (104 in that run; the
-12 of trl_ctx: the re-checks of a command when it is applied, read as out of reach since a command
-is checked when requested and only one is pending (Commands; not proved), the step counter's
-saturation, past every watchdog bound, and the ``return`` arms of ``state_class``, which Verilator
-counts as unrun although every arm runs).
+Cover bins (the context cross, 336 bins: commit state x the target quarantined or not x fc class x
+clear busy x training, since which bank an active target reads is fixed by the commit state and
+checked by ``a_view_bank``; the register cross, 360 bins; the bound checkers' cover properties):
+in that run 872 hit, 5 excluded (the unit I2C bench's copies of the register-map and backdoor
+covers, which only the top has), **3 neither hit nor excluded**, so the report failed: two context
+cross bins (SWAP, target quarantined, RESYNC, clear busy, training on and off) and one register
+cross bin (CHECKING, REPORT_CORRECTED clear, no corrected frame, none quarantined, short orbit,
+TEST with a pattern), which earlier runs had reached by chance. Commit 225003e adds them to
+``ctx_cov_bcr_clear`` and ``ctx_cov_corr_test``; the report over that run's coverage files with
+the two tests' new runs (built as CI builds them): **875 hit, 5 excluded, 0 neither hit nor
+excluded**, the line and branch figures unchanged. New directed tests of this landing hit the 16
+bins the previous landing left open (Tests and targets). The ``cover_walk`` runs (10 seeds) walk
+the commit FSM through every state under every fast-command class. The uncovered lines and arms
+are written to ``build/cov/holes.txt`` (95 in that run; in trl_ctx: the re-checks of a command
+when it is applied, read as out of reach since a command is checked when requested and only one
+is pending (Commands; not proved), the step counter's saturation, past every watchdog bound, and
+the ``return`` arms of ``state_class``, which Verilator counts as unrun although every arm runs).
 
 Mutants
 =======
@@ -166,10 +173,11 @@ fault selected; then the proofs and the rows of every unit whose unmutated runs 
 counts per unit, and fails on a survivor neither proved equivalent (eqy, ``dv/mutants/eqy/``) nor
 waived (at most two), on a row without a verdict and on a unit whose unmutated run failed.
 
-This landing's clean-clone CI run (``make mutants`` inside ``make ci``, commit 839622a, 8 jobs):
+This landing's clean-clone CI run (``make mutants`` inside ``make ci``, commit 36b9bc7, 8 jobs):
 **28 killed, 1 equivalent (M19, eqy), 1 waived (M08: seg_lo of lanes 77..79 has no reader),
-0 survived, 0 without a verdict**; 222 s wall, 576 s CPU (schema build 294 s, runs and the
-proof 282 s, as the runner prints them). The table's result column is of the complete run of
+0 survived, 0 without a verdict**; 268 s wall, 632 s CPU (schema build 347 s, runs and the
+proof 285 s, as the runner prints them; one scratch copy holds every row behind its select). The
+previous landing's run (839622a): the same verdicts, 222 s, 576 s CPU. The table's result column is of the complete run of
 commit 051e10e (``make mutants MUT_JOBS=2``, 690 s wall, 884 s CPU on the loaded machine), with the
 same verdicts.
 
@@ -207,7 +215,15 @@ CI time
 =======
 
 Aim: ``make ci`` in half an hour; hard limit 120 minutes on a CI machine that may have 2 cores.
-Measured: this landing's clean-clone ``.ci/run`` (empty HOME, commit 839622a, this 8-core machine,
+This landing's clean-clone ``.ci/run`` (empty HOME, commit 36b9bc7, 8 cores, beside a
+place-and-route job on 5 threads, three nice-19 runs of ``make test-long``, netlist runs in Icarus
+and ``make formal-ctx-long``): **3,357 s (56.0 minutes), 10,625 s of CPU**; checks and bench
+builds 1,810 s (small bench 845 to 870 s, large 938 s), test list (196 runs, 5,972 s of simulator
+CPU, 18 runs more than before) with the unit runs 1,263 s, coverage report and mutants 284 s. On
+2 cores: at least 5,312 s (89 minutes) from the CPU time, estimated, not measured. The half-hour
+aim is missed (README, Known issues).
+
+The previous landing's clean-clone ``.ci/run`` (empty HOME, commit 839622a, this 8-core machine,
 one place-and-route job on 4 cores beside it throughout), **2,269 s (37.8 minutes), 8,094 s of
 CPU** (user + sys of ``/usr/bin/time -v``; the previous landing's run: 3,221 s to the coverage
 report and 14,352 s of CPU with the mutants):
@@ -386,19 +402,25 @@ module and crossing is the total at WC times 25 ns over the modules the block se
    trl_ctx_clear (small) | 626 | 75.2 | 42.6 % | +1035.6 | 0.0 | +1264.6 | 0.0 | +8.5 | 0 | yes | 0.060 | 0.094 | 0.37 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_ctx_clear``
    trl_pack_lane (small) | 3,634 | 358.4 | 43.5 % | +1306.7 | 0.0 | +1672.2 | 0.0 | +12.2 | 0 | yes | 0.479 | 0.756 | 2.99 (4) | 1b446e5 | ``make pnr PNR_BLOCKS=small.trl_pack_lane``
    trl_health (small) | 6,470 | 910.6 | 41.2 % | +882.3 | 0.0 | +1189.7 | 0.0 | +33.3 | 0 | yes | 0.790 | 1.250 | 4.94 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_health``
+   trl_ctx_commit (small) | 8,762 | 1,215.7 | 41.9 % | +609.7 | 0.0 | +1081.0 | 0.0 | +9.8 | 0 | yes | 2.290 | 3.910 | 14.31 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_ctx_commit``
+   trl_pack (small) | 12,797 | 1,669.6 | 43.5 % | +1102.7 | 0.0 | +1544.0 | 0.0 | +6.7 | 0 | yes | 2.940 | 4.700 | 18.38 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_pack``
+   trl_fmt (small) | 13,337 | 1,649.1 | 44.5 % | +1115.0 | 0.0 | +1581.9 | 0.0 | +7.4 | 0 | yes | 2.210 | 3.560 | 13.81 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_fmt``
 
-Per block: trl_fc whole (it is its own unit); trl_i2c_target is the I2C target of trl_i2c (the
-register file, the rest of that unit, is not run); trl_ctx_clear is the clear engine of trl_ctx;
-trl_pack_lane is one lane of trl_pack; trl_health whole. Every row is of this landing's RTL (unchanged in those units by the later
-commits) with the margin (the run with margin 0 on the same RTL: hold -0.1 ps at BC, on ``send_valid_q`` through one
-gate into the ``lane_sof_o`` and ``lane_data_o`` output flops of the same clock leaf, where the clock
-tree's repair had seen +1.35 ps and added no buffer). Each row: ``make pnr PNR_BLOCKS=...`` as
-named, then ``python3 syn/pnr_report.py build/pnr BLOCKS`` for the table.
+Per block: trl_fc, trl_health, trl_pack and trl_fmt (small) whole (each its own unit); trl_i2c_target is the
+I2C target of trl_i2c (the register file, the rest of that unit, is not run); trl_ctx_clear and
+trl_ctx_commit are the clear engine and the commit FSM of trl_ctx; trl_pack_lane is one lane of
+trl_pack. Rows of 3472a6e and 5dcd56a are of the same RTL; this landing's later fixes changed
+trl_ctx_clear, trl_ctx_commit and trl_health (and trl_in, the register file), so those three rows
+are of the RTL before them. The hold margin: the run with margin 0 on trl_pack_lane gave hold -0.1
+ps at BC, on ``send_valid_q`` through one gate into the ``lane_sof_o`` and ``lane_data_o`` output
+flops of the same clock leaf, where the clock tree's repair had seen +1.35 ps and added no buffer.
+Each row: ``make pnr PNR_BLOCKS=...`` as named, then ``python3 syn/pnr_report.py build/pnr
+BLOCKS`` for the table.
 
-Not run (README, Known issues): small trl_ctx_commit, trl_pack and trl_fmt, for want of a free
-heavy-run slot beside the full-size synthesis (queued; trl_ctx_commit was stopped in its flow at
-the landing). Not attempted: the whole top, trl_mac (trl_mac_l1, trl_mac_l2), trl_in
-(trl_in_module), a reduced trl_ctx, the register file, the large trl_pack and trl_fmt.
+Run times at NUM_CORES 5 beside the other work: trl_ctx_commit 27 min, trl_pack 39 min, trl_fmt 29
+min (5.0 GB peak). Not run (README, Known issues): trl_in_module and trl_mac_l1 (queued after
+trl_fmt, stopped for want of time before the landing). Not attempted: the whole top, trl_mac_l2,
+a reduced trl_ctx, the register file, the large trl_pack and trl_fmt.
 
 Netlist tests
 =============
@@ -430,6 +452,12 @@ TB_FC_NETLIST, and that build refuses every other test).
    ``make gls-xstart GLS_BLOCK=small.trl_pack_lane`` | trl_pack_lane (small), netlist of 1b446e5 | pass | no triplicated state; outputs known for 2,046 cycles (changed in 315), seed 1; 7 s, 30 MB
    ``make gls-upset GLS_BLOCK=small.trl_pack_lane`` | the same | fails, as written | no copy flop to flip (the run says so)
    ``make gls-port`` | trl_fc (small), netlist of 3472a6e, in the small top | pass | ``smoke`` seed 1: 231 lane frames against the model, 0 mismatches; bench build 783 s (Verilator, -j 2), run 0.6 s
+   ``make gls-xstart GLS_BLOCK=small.trl_ctx_commit`` | trl_ctx_commit (small), netlist of 5dcd56a (before this landing's busy-rule fix) | pass | 312 copy flops known, outputs known for 9,222 cycles (changed in 6,937), seed 1; 147 s, 78 MB
+   ``make gls-upset GLS_BLOCK=small.trl_ctx_commit`` | the same | pass | 312 flips, one at a time: outputs unchanged, a mismatch after each, seed 1; 127 s, 78 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_pack`` | trl_pack (small), netlist of 5dcd56a | pass, weak | 99 copy flops known, outputs known for 4,323 cycles, but changed in 3 only (random descriptors seldom make a frame), seed 1; 60 s, 97 MB
+   ``make gls-upset GLS_BLOCK=small.trl_pack`` | the same | pass, weak | 99 flips: outputs unchanged, a mismatch after each; outputs changed in 1 of 2,300 cycles; 29 s, 97 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_fmt`` | trl_fmt (small), netlist of 5dcd56a | pass | 102 copy flops known, outputs known for 4,392 cycles (changed in 2,448), seed 1; 73 s, 99 MB
+   ``make gls-upset GLS_BLOCK=small.trl_fmt`` | the same | **fail** | 102 flips, outputs unchanged and a mismatch after each, but the outputs unknown in the first two checked cycles after reset (2 errors), which the X-start run of the same netlist and seed does not show; not analysed; 37 s, 99 MB
    ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 598 cycles (changed in 164), seed 1; iverilog 144 s, 8.6 GB; vvp 508 s, 3.0 GB
    ``make gls-top-upset`` | the same | pass, weak | 24 flips, one at a time: outputs equal the X-start run's for 575 cycles (changed in 158); vvp 387 s, 3.0 GB; on a scratch copy with the forces never released it passes too (below)
    ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run

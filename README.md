@@ -48,7 +48,9 @@ make synth              # outside CI: synthesis and the TMR check (SYN_BUILD=lar
 make pnr                # outside CI: synthesis to routing per block (PNR_BLOCKS=BUILD.MODULE ...)
 make gls                # outside CI, after make pnr: netlist X-start, upset and top-bench smoke runs
 make gls-top-xstart gls-top-upset gls-top-port  # outside CI, after make synth SYN_BUILD=small:
-                        # the whole small top's netlist (not yet run: Known issues)
+                        # the whole small top's netlist (gls-top-port not yet run on it)
+make -C syn synth-datapath SYN_BUILD=large|small  # outside CI, after the whole top's synthesis:
+                        # its data-path timing, the unbuffered reset nets set aside
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys with read_slang, SymbiYosys with its solvers, eqy, gcc,
@@ -80,65 +82,68 @@ C 640) and 0x01400204 in the small one (N 4, L 2, C 320).
 
 ## Measured results
 
-Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst). CI figures are of
-the clean-clone CI run of commit 839622a (later commits change documents, `syn/` and netlist-only
-bench parts, which CI does not build).
+Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 
 | figure | measured | make target, commit |
 |---|---|---|
-| tests | **passed**: top level 178 of 178 runs, every frame against the model; `model-test` 317 of 317; unit benches 12 of 12; lint and elab clean on both builds | `make ci`, 839622a |
-| coverage | lines 743/772, 96.2 %; branches 564/588, 95.9 %; every unit 90 % or more; cover bins 864 hit, 16 neither hit nor excluded (listed miss) | `make coverage`, 839622a |
-| formal | 13 of 13 PASS, 319 s; the two long proofs PASS | `make formal`, 839622a; `make formal-ctx-long` |
-| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, 839622a |
-| CI time | 2,269 s (37.8 minutes) on 8 cores, 8,094 s of CPU; aim half an hour: missed | `.ci/run`, 839622a |
-| synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path timing not separated; small top: 806,704 cells, WNS +307.0 ps at WC (reset tree set aside) | `make synth SYN_UNITS=trl_top ABC_AREA=1`, 80a0b72; `make synth SYN_BUILD=small`, 4d355bf |
-| layout | 5 small blocks routed, 0 DRC, setup WNS +882.3 ps or more at WC, hold WNS +6.4 ps or more; the whole top and the other blocks not routed | `make pnr`, 3472a6e (trl_pack_lane 1b446e5) |
-| netlist tests | X-start and upsets pass on routed trl_fc, trl_i2c_target (upsets weak), trl_ctx_clear; `gls-port` 231 frames, 0 mismatches (trl_fc of 2dda5c3); whole top not run | `make gls`, 3472a6e |
+| tests | **passed**: top level 196 of 196 runs, every frame against the model (5,972 s of simulator CPU); `model-test` 344 of 344; unit benches 12 of 12; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 | `make ci`, 36b9bc7; `make test-long`, 5dcd56a |
+| coverage | lines 697/721, 96.7 %; branches 521/538, 96.8 %; every unit 90 % or more; cover bins: that run 872 hit, 5 excluded, 3 neither (the report failed); with 225003e's cases, over that run's data, 875 hit, 5 excluded, 0 neither | `make coverage`, 36b9bc7; 225003e |
+| formal | 13 of 13 PASS, 479 s; the two long proofs PASS, 72 s and 220 s | `make formal`, 36b9bc7; `make formal-ctx-long`, the same RTL |
+| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived (268 s) | `make mutants`, 36b9bc7 |
+| CI time | 3,357 s (56 minutes) on 8 cores beside a place-and-route job, 10,625 s of CPU; aim half an hour: missed | `.ci/run`, 36b9bc7 |
+| synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
+| layout | 8 small blocks routed (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_pack_lane, trl_pack, trl_fmt, trl_health; up to 13,337 cells), every net routed, 0 DRC, setup WNS +609.7 ps or more at WC, hold WNS +6.4 ps or more; the whole top, trl_mac, trl_in_module, the register file and a reduced trl_ctx not routed | `make pnr`, 3472a6e, 5dcd56a (trl_pack_lane 1b446e5) |
+| netlist tests | whole small top (813 k cells): X-start pass (17,538 copy flops and every control output known from reset), 24 one-copy upsets pass (weak); X-start and upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack (weak); trl_fmt X-start passes, its upset run fails (outputs unknown in two cycles after reset); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, 5dcd56a; `make gls`, 3472a6e, 5dcd56a |
 
 ## Known issues
 
-Release 1.0 is not made: its gate is not met (layout of every block, netlist tests of the whole
-top, data-path timing of the full-size top, the CI time aim).
+Release 1.0 is not made: its gate is not met (layout of every block, the full-size top's data-path
+timing, the whole-top netlist smoke, the CI time aim).
 
 Not yet built or not yet run:
-- `make pnr`: five small blocks routed; small trl_ctx_commit (stopped in its flow), trl_pack and
-  trl_fmt wait for a heavy-run slot; the whole top, trl_mac_l1, trl_mac_l2, trl_in_module, a
-  reduced trl_ctx, the register file, large trl_pack and trl_fmt are not attempted.
-- Full-size top (RTL 80a0b72, before this landing's trl_fc and trl_pack changes): no data-path
-  slack, as the flow's report mixes it with the unbuffered reset tree and its OpenROAD step (13 GB)
-  was stopped; area script only, as the speed script did not finish.
-- Netlist tests: `gls-port` is of an earlier trl_fc netlist; trl_health has none (`make gls-xstart`
-  refuses a block without a voter-mismatch output); the whole top's (`make gls-top-xstart`,
-  `gls-top-upset`, `gls-top-port`) were tried on the RTL and hand-made netlists only, as the small
-  top's synthesis got no heavy-run slot, and the port-only smoke sees only quarantined modules
-  (Sign-off figures, Netlist tests).
+- `make pnr`: eight small blocks routed clean (Sign-off figures, Place and route), three of them
+  (trl_ctx_clear, trl_ctx_commit, trl_health) of the RTL before this landing's fixes in those
+  units; trl_in_module and trl_mac_l1 queued and not run for time; the whole top, trl_mac_l2, a
+  reduced trl_ctx, the register file, large trl_pack and trl_fmt not attempted.
+- Full-size top (RTL 80a0b72): data-path WNS -1,187.0 ps at WC after synthesis (`make -C syn
+  synth-datapath`), on the phase decode's unbuffered fan-out from trl_fc into every trl_in module;
+  not placed, so the figure after buffering is not known; a registered copy of the timing signals
+  per module (the RTL answer) is not built. Area script only (the speed script did not finish).
+- Netlist tests: `gls-top-port` (the small top bench on the 813 k-cell netlist) not run: its
+  Verilator build was stopped at 14 minutes and 8.1 GB for memory (the same bench passes on the
+  RTL); it places I2C writes only, so no register read runs on a netlist. `gls-top-upset` is weak:
+  its idle stimulus never uses the 24 flipped registers, so it passes with the forces never
+  released; trl_health's upset run has no mismatch output and seldom reads a counter; the
+  whole-top runs and the routed trl_ctx_clear and trl_health are of the RTL before this landing's
+  fixes in those units; blocks routed this landing have no netlist runs.
+- `make gls-upset GLS_BLOCK=small.trl_fmt` fails: the outputs are unknown in the first two checked
+  cycles after reset in that two-instance run (its 102 flips pass), which the X-start run of the
+  same netlist and seed does not show; not analysed.
 - The platform's `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes
   into memory, so the netlist tests use `dv/gls/fakeregfile_128x64.v`.
-- `make test-long` (the large build through the I2C pins) not run to the end: i2c_regs and
-  i2c_ops_clear were stopped with no error, i2c_ops did not start (Sign-off figures, Tests and
-  targets); the large build's other tests use the register-bus backdoor.
-- Phase restart in the commit and clear FSMs: `restart_ctx` (a commit cut in CHECKING, SWAP,
-  COPY, RETURN, a module clear in its wait and its rows) and `restart_miss` (the same with
-  missing beats in the cut crossing) run on the small build only (no large-bench slot); two
-  known failures below. Not run: a force on the check pass's last row, upsets in the unlocked
-  cycles (the model runs the rest of the forced crossing as the unlocked time).
+- `make test-long` (the large build through the I2C pins) passed on 5dcd56a, before this landing's
+  RTL fixes; not rerun on them.
+- Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
+  model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
+  on (they pause for a COPY cut by a restart).
 - Formal: commit_check does not close, so SWAP after a passing check stands on assume-guarantee;
   CRC linearity is by construction, not tool-proved; ctx_check_row_pairs and ctx_check_ref are
   undecided; first-frame checks not rerun; pack_lane rests on two harness lemmas (Sign-off
   figures, Formal).
 - Mutants: a unit's share of the 30 is the draw's (4 rows, trl_fmt 2), not its size (Sign-off
   figures, Mutants); not redrawn.
-- Coverage: 16 cover bins neither hit nor excluded (5 cross bins that can occur, 11 I2C checker
-  covers the pin traffic does not reach), a listed miss after two attempts (488 open before).
+- `cover_walk` requests its commands on phases 2..6 only; phase-0 requests are run by directed
+  tests (`ctx_clear_phase`, `ctx_clear_offset`, `ctx_abort_armed`); a walk on every phase passed
+  seeds 1..10 on a scratch copy and is not in the list.
 
-Failing tests (`dv/tests/known_fail.txt`): `restart_ctx` small seed 3 (a module clear cut in its
-wait starts at step 0 of the new lock, not at its counted step), `restart_miss` (a missing beat
-of the cut arrival is counted only when the force is on phase 9); those found and fixed: Sign-off
-figures, Tests and targets.
+Failing tests (`dv/tests/known_fail.txt`): none (those found and fixed this landing: Sign-off
+figures, Tests and targets).
 
 Missed or unmeasured targets:
-- CI time: 37.8 minutes on 8 cores (aim: half an hour), the second attempt (54 minutes before);
-  on 2 cores at least 67 minutes from the CPU time, estimated, not measured.
+- CI time: 56 minutes on 8 cores with a place-and-route job and other runs beside it (aim: half an
+  hour; 37.8 minutes at the previous landing on a quieter machine); on 2 cores at least 89
+  minutes from the CPU time (10,625 s), estimated, not measured: inside the 120-minute limit, not
+  well inside it.
 - `make pnr`, the full-size timing and the netlist tests: above.
 
 Weaknesses found:
@@ -146,36 +151,29 @@ Weaknesses found:
   write on the locking cycle is refused like one before the lock (Interface specification, Fast
   commands).
 - A two-copy upset of the phase to another value in 0..9 is not detected and leaves the block off
-  the sender's phase until reset; a two-copy force also raises a voter mismatch, unsaid in the
-  specification's Watchdogs and Test access.
-- Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health events, the packer's win and
-  share, the I2C shift register and read snapshot): an upset spoils one frame, count, deficit
-  update or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a
-  cycle.
-- VOTER_MISMATCH_CNT counts cycles in which a report reaches trl_health: upsets in two units a few
-  cycles apart count once (Interface specification, Registers).
+  the sender's phase until reset.
+- Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health events and its two
+  mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
+  read snapshot, trl_in's two cut-arrival flops): an upset spoils one frame, count, deficit update
+  or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a cycle.
+- A backdoor load within 3 cycles after a flip into the same row loses its word to the pending
+  scrub write-back (Test access rules so); tests that then commit rewrite the word.
 - The model resolves counters and status per crossing: tests read them a crossing after an event
-  or clear and mask the bits the specification leaves open.
-- Left open by the specification, so by the model's reads: the TRAIN_LEN of a window it is written
-  in (model: the window's start), the trip crossing's frame (the design trains it), TRAIN_DROP_CNT
-  of a training frame at a phase force.
-- `a_copy_equal` compares raw codewords: a single-bit upset in the target's bank or staging
-  between COPY and RETURN, which the specification allows, fires it; tests keep flips out of it.
-- Before this landing's model fixes, a module CLEAR on phase 0 after a QUARANTINE was refused by
-  the design, accepted by the model (cover_walk seed 1 crossing 373, seed 2 crossing 627), the
-  checker silent; cause not found; the walk now requests on phases 2..6.
-- A backdoor staging load a cycle after a flip into staging races the scrub write-back (Test access
-  does not rule); one run read CORR_CNT 0x9a against the model's 0xa0, not analysed; the walk
-  does not flip staging while LOADING.
+  or clear and mask the bits the specification leaves open (CTX_STATUS, STAGE_CRC and watchdog
+  reads in the restart and watchdog tests).
+- Slow control does not say whether a write cut inside byte 0 of a word gives a partial-word
+  report; the checker takes either and no test provokes it.
 - Bound checkers are on only once reset is applied; the context store's sequence and ownership
   properties pause after a backdoor write until IDLE, the hand-over checkers across a phase restart.
 - Bench speed: DUT writes from test tasks take about half the CPU of small i2c_ops and large
   fairness; no object-cache hits on a clean clone; a run's log is buffered until it ends
   (Sign-off figures, CI time).
+- Coverage: a listed miss (`miss` in `dv/cov/waivers.txt`) passes whatever its figure (none is
+  listed now); the sums count a parameterised copy of a module as its own design unit; unit-bench
+  hit counts of always_comb lines depend on Verilator's scheduling (the points hit do not).
+- `syn/pnr_report.py --synth` fails on a block with no submodule (trl_pack_lane).
 - Formal rests on written arguments in three places, and the Packer section's carpool reference
   was read in summary only (Sign-off figures, Formal).
-- Coverage sums count a parameterised copy of a module as its own design unit; unit-bench hit
-  counts of always_comb lines depend on Verilator's scheduling (the points hit do not).
 - `duplicates` lists same-shape pairs (triplicated registers, port lists, test tables, model
   self-tests), the formal harnesses' reset and lock, a block shared by the trl_ctx and trl_mac
   checkers; not reworked.
