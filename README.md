@@ -113,9 +113,10 @@ Not yet built or not yet run:
   Verilator build was stopped at 14 minutes and 8.1 GB for memory (the same bench passes on the
   RTL); it places I2C writes only, so no register read runs on a netlist. `gls-top-upset` is weak:
   its idle stimulus never uses the 24 flipped registers, so it passes with the forces never
-  released; trl_health's upset run has no mismatch output and seldom reads a counter; the
-  whole-top runs and the routed trl_ctx_clear and trl_health are of the RTL before this landing's
-  fixes in those units; blocks routed this landing have no netlist runs.
+  released; trl_health's upset run has no mismatch output and seldom reads a counter; the small
+  top's synthesis and netlist runs and the routed trl_ctx_clear, trl_ctx_commit and trl_health are
+  of the RTL before this landing's fixes (trl_ctx_commit, trl_ctx_clear, trl_in, trl_health,
+  register file).
 - `make gls-upset GLS_BLOCK=small.trl_fmt` fails: the outputs are unknown in the first two checked
   cycles after reset in that two-instance run (its 102 flips pass), which the X-start run of the
   same netlist and seed does not show; not analysed.
