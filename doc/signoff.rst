@@ -15,6 +15,9 @@ elab clean on both builds, ``model-test`` 344 of 344, ``make formal`` 13 of 13, 
 runs passed** (``dv/tb/tests.txt``), every frame of every run against the model, no known
 failure; ``make mutants`` 28 killed, 1 equivalent, 1 waived, 0 survived; the coverage report
 failed on three cover bins no run reached (Coverage), which commit 225003e's test cases reach.
+The clean-clone ``.ci/run`` of 225003e: **passed**, the same counts (196 of 196 runs, 5,361 s of
+simulator CPU; ``make formal`` 13 of 13 in 435 s; mutants 180 s), coverage as below with cover
+bins 875 hit, 5 excluded, 0 neither hit nor excluded.
 
 .. csv-table::
    :header-rows: 1
@@ -125,7 +128,7 @@ functions evaluated at elaboration only, among them trl_ctx_check's CRC and rang
 deficit clamps the Packer section's bound keeps out of reach). A unit, the total or the cover bins
 below goal pass only as a listed miss (``miss`` lines of ``dv/cov/waivers.txt``), printed as one.
 The sums leave out the bench code of ``dv/sva`` (checkers, formal properties and, from this
-landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of 36b9bc7:
+landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI runs of 36b9bc7 and 225003e (the same figures):
 
 .. csv-table::
    :header-rows: 1
@@ -153,7 +156,8 @@ cross bin (CHECKING, REPORT_CORRECTED clear, no corrected frame, none quarantine
 TEST with a pattern), which earlier runs had reached by chance. Commit 225003e adds them to
 ``ctx_cov_bcr_clear`` and ``ctx_cov_corr_test``; the report over that run's coverage files with
 the two tests' new runs (built as CI builds them): **875 hit, 5 excluded, 0 neither hit nor
-excluded**, the line and branch figures unchanged. New directed tests of this landing hit the 16
+excluded**, the line and branch figures unchanged; the clean-clone CI run of 225003e gives the
+same. New directed tests of this landing hit the 16
 bins the previous landing left open (Tests and targets). The ``cover_walk`` runs (10 seeds) walk
 the commit FSM through every state under every fast-command class. The uncovered lines and arms
 are written to ``build/cov/holes.txt`` (95 in that run; in trl_ctx: the re-checks of a command
@@ -220,8 +224,13 @@ place-and-route job on 5 threads, three nice-19 runs of ``make test-long``, netl
 and ``make formal-ctx-long``): **3,357 s (56.0 minutes), 10,625 s of CPU**; checks and bench
 builds 1,810 s (small bench 845 to 870 s, large 938 s), test list (196 runs, 5,972 s of simulator
 CPU, 18 runs more than before) with the unit runs 1,263 s, coverage report and mutants 284 s. On
-2 cores: at least 5,312 s (89 minutes) from the CPU time, estimated, not measured. The half-hour
-aim is missed (README, Known issues).
+2 cores: at least 5,312 s (89 minutes) from the CPU time, estimated, not measured. Then the
+clean-clone ``.ci/run`` of 225003e (the same tree with two tests extended, on the machine with
+nothing else heavy after its first 11 minutes): **2,641 s (44.0 minutes), 9,774 s of CPU**;
+checks and bench builds 1,739 s (small bench 845 s, large 893 s, one after the other, each
+mostly its C++ compile: 764 s and 763 s), test list and unit runs 710 s (5,361 s of simulator
+CPU), coverage report and mutants 192 s (mutants 180 s). On 2 cores: at least 4,887 s (81
+minutes), estimated, not measured. The half-hour aim is missed (README, Known issues).
 
 The previous landing's clean-clone ``.ci/run`` (empty HOME, commit 839622a, this 8-core machine,
 one place-and-route job on 4 cores beside it throughout), **2,269 s (37.8 minutes), 8,094 s of

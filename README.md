@@ -86,11 +86,11 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 
 | figure | measured | make target, commit |
 |---|---|---|
-| tests | **passed**: top level 196 of 196 runs, every frame against the model (5,972 s of simulator CPU); `model-test` 344 of 344; unit benches 12 of 12; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 | `make ci`, 36b9bc7; `make test-long`, 5dcd56a |
-| coverage | lines 697/721, 96.7 %; branches 521/538, 96.8 %; every unit 90 % or more; cover bins: that run 872 hit, 5 excluded, 3 neither (the report failed); with 225003e's cases, over that run's data, 875 hit, 5 excluded, 0 neither | `make coverage`, 36b9bc7; 225003e |
-| formal | 13 of 13 PASS, 479 s; the two long proofs PASS, 72 s and 220 s | `make formal`, 36b9bc7; `make formal-ctx-long`, the same RTL |
-| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived (268 s) | `make mutants`, 36b9bc7 |
-| CI time | 3,357 s (56 minutes) on 8 cores beside a place-and-route job, 10,625 s of CPU; aim half an hour: missed | `.ci/run`, 36b9bc7 |
+| tests | **passed**: top level 196 of 196 runs, every frame against the model (5,361 s of simulator CPU); `model-test` 344 of 344; unit benches 12 of 12; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 | `make ci`, 225003e; `make test-long`, 5dcd56a |
+| coverage | lines 697/721, 96.7 %; branches 521/538, 96.8 %; every unit 90 % or more; cover bins 875 hit, 5 excluded (with reasons), 0 neither | `make coverage`, 225003e |
+| formal | 13 of 13 PASS, 435 s; the two long proofs PASS, 72 s and 220 s | `make formal`, 225003e; `make formal-ctx-long`, the same RTL |
+| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived (180 s) | `make mutants`, 225003e |
+| CI time | 2,641 s (44.0 minutes) on 8 cores, 9,774 s of CPU; aim half an hour: missed | `.ci/run`, 225003e |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 8 small blocks routed (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_pack_lane, trl_pack, trl_fmt, trl_health; up to 13,337 cells), every net routed, 0 DRC, setup WNS +609.7 ps or more at WC, hold WNS +6.4 ps or more; the whole top, trl_mac, trl_in_module, the register file and a reduced trl_ctx not routed | `make pnr`, 3472a6e, 5dcd56a (trl_pack_lane 1b446e5) |
 | netlist tests | whole small top (813 k cells): X-start pass (17,538 copy flops and every control output known from reset), 24 one-copy upsets pass (weak); X-start and upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack (weak); trl_fmt X-start passes, its upset run fails (outputs unknown in two cycles after reset); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, 5dcd56a; `make gls`, 3472a6e, 5dcd56a |
@@ -141,10 +141,9 @@ Failing tests (`dv/tests/known_fail.txt`): none (those found and fixed this land
 figures, Tests and targets).
 
 Missed or unmeasured targets:
-- CI time: 56 minutes on 8 cores with a place-and-route job and other runs beside it (aim: half an
-  hour; 37.8 minutes at the previous landing on a quieter machine); on 2 cores at least 89
-  minutes from the CPU time (10,625 s), estimated, not measured: inside the 120-minute limit, not
-  well inside it.
+- CI time: 44.0 minutes on 8 cores (aim: half an hour; 37.8 minutes at the previous landing,
+  with 18 runs fewer), the bench builds alone 1,739 s; on 2 cores at least 81 minutes from the CPU
+  time (9,774 s), estimated, not measured: inside the 120-minute limit, not well inside it.
 - `make pnr`, the full-size timing and the netlist tests: above.
 
 Weaknesses found:
