@@ -277,7 +277,7 @@ placement the reset nets are unbuffered, so the post-synthesis worst paths are t
 ``make pnr`` buffers them (Place and route).
 
 **Whole large top, full size** (``make synth SYN_UNITS=trl_top ABC_AREA=1``, RTL of commit 80a0b72,
-run alone in the background from the session's start; ABC_AREA selects the flow's own area
+run alone in the background; ABC_AREA selects the flow's own area
 mapping script, as its speed script had not finished the twelve trl_mac_l2 after 2 h 41 min in
 the earlier attempt): **2,839,589 cells, 357,252.6 um2, 27.6 % sequential**; Yosys 2 h 25 min
 wall, 6.1 GB peak. ``syn/check_tmr.py`` on that netlist: **PASS, 796 triplicated registers, 15,096
