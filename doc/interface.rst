@@ -124,10 +124,18 @@ Phase restart
 -------------
 
 The phase counter is triplicated, so a value outside 0..9 needs two copies upset (or forced,
-Test access). The cycle it shows, the phase watchdog trips (Watchdogs, id 4) and the lock drops:
-from the next cycle the block is unlocked as after reset, and the next strobe locks it again as
-crossing 0 of a new count (a strobe on the cycle of the forced value is ignored and not
-counted).
+Test access), or four off-phase strobes on one phase (Fast commands), which set it to 15. The
+cycle it shows, the phase watchdog trips (Watchdogs, id 4) and the lock drops: from the next
+cycle the block is unlocked as after reset, and the next strobe locks it again as crossing 0 of a
+new count (a strobe on the cycle of the forced value is ignored and not counted).
+
+Two copies upset to another value in 0..9 put the block off the sender's phase: every strobe
+then arrives off phase, and the fourth on that phase restarts the block as above. From the upset
+to the relocking strobe the outputs, FRAME_ERR_CNT and TRAIN_DROP_CNT are not specified, and the
+commit and clear FSMs step on the upset phase's crossings; a test places such an upset with no
+commit, clear or register write in flight. The bound below holds from the relock: with a strobe
+every crossing, an upset in crossing u is followed by the relock in crossing u + 5, and the lane
+frames of crossing u + 11 on follow the rules again.
 
 ======================  ========================================================================
 at the new lock         state
@@ -474,8 +482,8 @@ id      FSM             bound                                        safe state
                                                                      CLEAR_DONE 0
 3       training        TRAIN_LEN + 1 crossings, TRAIN_LEN of the    training off: frames k .. k +
                         window's start k                             TRAIN_LEN train, none after
-4       phase           phase counter outside 0..9                   unlocked until the next strobe
-                                                                     (Phase restart)
+4       phase           phase counter outside 0..9 (or four          unlocked until the next strobe
+                        off-phase strobes on one phase)              (Phase restart)
 5       I2C target      2^20 cycles without SCL edge in a transfer   idle, SDA released
 ======  ==============  ===========================================  ==================================
 
@@ -517,7 +525,10 @@ Fast commands and bunch counter
 ===============================
 
 One code per crossing with ``fc_strobe_i`` on phase 0. A strobe on another phase after the lock
-is counted in FC_PHASE_ERR_CNT and ignored. A code outside the table is counted in
+is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one phase p, with no
+other strobe between them, mean the block has lost the sender's phase: the phase counter shows 15
+on the second cycle after the fourth one's, and the block restarts as from a forced value and
+relocks on the next strobe (Phase restart). A code outside the table is counted in
 FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe means IDLE.
 A command arriving in crossing k acts on aligned crossing k.
 
