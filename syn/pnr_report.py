@@ -60,11 +60,12 @@ def pnr_row(work, build, top):
 
 def synth_row(work, build, top):
     text = open(f"{work}/reports/asap7/{top}/{build}/synth_stat.txt").read()
+    # the last count and area are the whole block's: the hierarchy's total, or the only module's
     cells = re.findall(r"^\s*(\d+)\s+[\d.eE+-]+\s+cells$", text, re.M)
-    area = re.search(r"Chip area for top module '\\?\S+': ([\d.]+)", text)
+    area = re.findall(r"Chip area for (?:top )?module '\\?\S+': ([\d.]+)", text)
     if not cells or not area:
         raise ValueError(f"{top}: no cell count or chip area in synth_stat.txt")
-    return [f"{top} ({build})", f"{int(cells[-1]):,}", f"{float(area[1]):,.1f}"], []
+    return [f"{top} ({build})", f"{int(cells[-1]):,}", f"{float(area[-1]):,.1f}"], []
 
 
 synth = sys.argv[1] == "--synth"
