@@ -14,7 +14,7 @@ orfs = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/conf
        SYN_BUILD=$(1) SYN_UNIT=$(2) WORK_HOME=$(REPO)/build/$(3) NUM_CORES=$(NUM_CORES)
 # Every triplicated bit keeps three flops (the reset tree only in the whole top). Blocks with no
 # triplicated register in their RTL are listed, and the check says it is skipped.
-TMR_FREE := trl_pack_lane
+TMR_FREE := trl_pack_lane trl_mac_l1 trl_mac_l2 trl_regarray trl_regfile_read
 check_tmr = $(if $(filter $(2),$(TMR_FREE)),@echo "check_tmr skipped: $(2) has no triplicated register", \
             python3 $(CURDIR)/check_tmr.py $(if $(filter trl_top,$(2)),,--unit) \
             $(REPO)/build/$(3)/results/asap7/$(2)/$(1)/1_2_yosys.v)
@@ -37,13 +37,18 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	python3 $(CURDIR)/pnr_report.py $(REPO)/build/pnr $(PNR_BLOCKS)
 
 # Each block from scratch: the flow's steps are file targets and would keep results of an older config.
-pnr-%:
+# pnr-synth-BUILD.MODULE alone: the flow's synthesis and the TMR check, for the block's cell count.
+pnr-synth-%:
 	rm -rf $(foreach d,logs reports results objects,$(REPO)/build/pnr/$(d)/asap7/$(pnr_top)/$(pnr_build))
 	@mkdir -p $(REPO)/build/pnr
 	echo $$(git -C $(REPO) rev-parse --short HEAD)$$(git -C $(REPO) diff --quiet HEAD -- rtl || echo +rtl-edits) \
 	  > $(REPO)/build/pnr/$*.commit
 	$(call orfs,$(pnr_build),$(pnr_top),pnr) synth
 	$(call check_tmr,$(pnr_build),$(pnr_top),pnr)
+	python3 $(CURDIR)/pnr_report.py --synth $(REPO)/build/pnr $*
+
+# The pattern variables below serve pnr-synth-% too: $* is the stem of the rule that runs.
+pnr-%: pnr-synth-%
 	$(call orfs,$(pnr_build),$(pnr_top),pnr) finish
 	$(call orfs,$(pnr_build),$(pnr_top),pnr) run RUN_SCRIPT=$(CURDIR)/corners.tcl RUN_LOG_NAME_STEM=6_corners
 pnr-%: pnr_build = $(word 1,$(subst ., ,$*))

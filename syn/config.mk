@@ -4,8 +4,18 @@ SYN_BUILD ?= large
 SYN_UNIT ?= trl_top
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME = $(SYN_UNIT)
+# Blocks that are a module with the parameters of its instances in trl_top: module, then parameters
+# (VERILOG_TOP_PARAMS). A misspelt parameter name is ignored by read_slang, so check against the RTL.
+unit_trl_regarray := trl_regarray ROWS trl_pkg::CTX_ROWS WORDS trl_pkg::CTX_WORDS WIDTH trl_pkg::CODEWORD_BITS
+unit_trl_ctx_scrub := trl_ctx_scrub KEEP_RAW 0
+unit_trl_ctx_scrub_staging := trl_ctx_scrub KEEP_RAW 1
+# CAL_RESET of trl_regfile: gain 512, pedestal 0
+unit_trl_regfile_cal := trl_regfile_field WIDTH trl_regfile_pkg::CAL_BITS RESET_VALUE 512<<trl_pkg::PED_BITS
+syn_top = $(or $(unit_$(SYN_UNIT)),$(SYN_UNIT))
+
+export DESIGN_NAME = $(firstword $(syn_top))
 export DESIGN_NICKNAME = $(SYN_UNIT)
+export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(syn_top)),$(syn_top))
 export PLATFORM = asap7
 export FLOW_VARIANT = $(SYN_BUILD)
 export SYNTH_HDL_FRONTEND = slang
