@@ -381,7 +381,8 @@ Place and route
 ===============
 
 ``make pnr`` (outside CI) runs the stock OpenROAD flow from synthesis to the final report on ASAP7 for
-each block of ``PNR_BLOCKS`` (``BUILD.MODULE``, one after the other, ``NUM_CORES`` 3), from the same
+each block of ``PNR_BLOCKS`` (``BUILD.BLOCK``, one after the other, ``NUM_CORES`` 3; ``make -C syn
+pnr-synth-BUILD.BLOCK`` runs only its synthesis and the TMR check), from the same
 ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``: one 400 MHz clock (2,500 ps, 50 ps
 uncertainty), 500 ps input and output delays on every port, no timing exception (the reset nets
 are buffered by the flow like any other); 40 % core utilization, placement density 0.60; ring RAMs
@@ -394,42 +395,90 @@ hold WNS per corner, and ``syn/pnr_report.py`` writes the table below; it fails 
 or section, an unparsed line, a negative slack, a DRC violation or a net the detailed router did
 not take.
 
-Blocks: the whole top (807 k cells small) and every unit over about 40,000 cells (trl_mac,
-trl_ctx, trl_i2c, trl_in, and trl_pack and trl_fmt large) are past this machine's time and shared
-memory, so those are taken as their submodules; blocks over 5,000 cells run one at a time under a
-machine-wide lock. Power is the flow's ``report_power`` at its default activity (no activity file:
+Blocks follow the requirements' rule: each block whole or, past about 40,000 cells, at reduced
+sizes or unit by unit, from the one config and SDC. The whole top (813 k cells small) and trl_mac,
+trl_ctx, trl_i2c and trl_in (and trl_pack and trl_fmt large) are past that size, so they are taken
+unit by unit: a submodule as its own top with the parameters of its instances in trl_top, set per
+block in ``syn/config.mk`` from the package constants (``VERILOG_TOP_PARAMS``). Two blocks name a
+module with other parameters than its defaults: ``trl_ctx_scrub_staging`` (trl_ctx_scrub with
+KEEP_RAW 1, the staging bank's scrubber) and ``trl_regfile_cal`` (trl_regfile_field as one
+calibration field: 20 bits, reset gain 512, pedestal 0). No block is taken at a reduced size.
+trl_mac_l2 (one module's layer 2, 57 k cells) is past the size too, but it has no parameter and no
+submodule other than the combinational neuron output stage, so a smaller form would need a switch
+in the product: it is taken whole, in one attempt. Blocks over 5,000 cells run one at a time under
+a machine-wide lock. Power is the flow's ``report_power`` at its default activity (no activity file:
 OpenSTA's default input activity propagated through the logic, clock tree included); energy per
-module and crossing is the total at WC times 25 ns over the modules the block serves.
+module and crossing is the total at WC times 25 ns over the modules the block serves (one for a
+module's instance: trl_in_module, trl_mac_l1, trl_mac_l2, a bank's trl_regarray and trl_ctx_scrub;
+none for trl_regfile_cal, one of 48 fields per module).
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
-   block (build) | cells | area um2 | util | WNS WC ps | TNS WC ps | WNS BC ps | TNS BC ps | hold WNS ps | DRC | routed | power WC mW | power BC mW | pJ per module and crossing, WC (modules) | commit | make target
-   trl_fc (small) | 1,315 | 171.1 | 43.5 % | +1107.2 | 0.0 | +1293.3 | 0.0 | +18.2 | 0 | yes | 0.146 | 0.230 | 0.91 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_fc``
-   trl_i2c_target (small) | 2,553 | 326.0 | 42.6 % | +1485.4 | 0.0 | +1745.3 | 0.0 | +6.4 | 0 | yes | 0.253 | 0.398 | 1.58 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_i2c_target``
-   trl_ctx_clear (small) | 626 | 75.2 | 42.6 % | +1035.6 | 0.0 | +1264.6 | 0.0 | +8.5 | 0 | yes | 0.060 | 0.094 | 0.37 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_ctx_clear``
-   trl_pack_lane (small) | 3,634 | 358.4 | 43.5 % | +1306.7 | 0.0 | +1672.2 | 0.0 | +12.2 | 0 | yes | 0.479 | 0.756 | 2.99 (4) | 1b446e5 | ``make pnr PNR_BLOCKS=small.trl_pack_lane``
-   trl_health (small) | 6,470 | 910.6 | 41.2 % | +882.3 | 0.0 | +1189.7 | 0.0 | +33.3 | 0 | yes | 0.790 | 1.250 | 4.94 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_health``
-   trl_ctx_commit (small) | 8,762 | 1,215.7 | 41.9 % | +609.7 | 0.0 | +1081.0 | 0.0 | +9.8 | 0 | yes | 2.290 | 3.910 | 14.31 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_ctx_commit``
-   trl_pack (small) | 12,797 | 1,669.6 | 43.5 % | +1102.7 | 0.0 | +1544.0 | 0.0 | +6.7 | 0 | yes | 2.940 | 4.700 | 18.38 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_pack``
-   trl_fmt (small) | 13,337 | 1,649.1 | 44.5 % | +1115.0 | 0.0 | +1581.9 | 0.0 | +7.4 | 0 | yes | 2.210 | 3.560 | 13.81 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_fmt``
+   block (build) | size taken | cells | area um2 | util | WNS WC ps | TNS WC ps | WNS BC ps | TNS BC ps | hold WNS ps | DRC | routed | power WC mW | power BC mW | pJ per module and crossing, WC (modules) | commit | make target
+   trl_fc (small) | whole | 1,315 | 171.1 | 43.5 % | +1107.2 | 0.0 | +1293.3 | 0.0 | +18.2 | 0 | yes | 0.146 | 0.230 | 0.91 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_fc``
+   trl_i2c_target (small) | unit of trl_i2c | 2,553 | 326.0 | 42.6 % | +1485.4 | 0.0 | +1745.3 | 0.0 | +6.4 | 0 | yes | 0.253 | 0.398 | 1.58 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_i2c_target``
+   trl_ctx_clear (small) | unit of trl_ctx | 626 | 75.2 | 42.6 % | +1035.6 | 0.0 | +1264.6 | 0.0 | +8.5 | 0 | yes | 0.060 | 0.094 | 0.37 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_ctx_clear``
+   trl_pack_lane (small) | unit of trl_pack | 3,634 | 358.4 | 43.5 % | +1306.7 | 0.0 | +1672.2 | 0.0 | +12.2 | 0 | yes | 0.479 | 0.756 | 2.99 (4) | 1b446e5 | ``make pnr PNR_BLOCKS=small.trl_pack_lane``
+   trl_health (small) | whole | 6,470 | 910.6 | 41.2 % | +882.3 | 0.0 | +1189.7 | 0.0 | +33.3 | 0 | yes | 0.790 | 1.250 | 4.94 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_health``
+   trl_ctx_commit (small) | unit of trl_ctx | 8,762 | 1,215.7 | 41.9 % | +609.7 | 0.0 | +1081.0 | 0.0 | +9.8 | 0 | yes | 2.290 | 3.910 | 14.31 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_ctx_commit``
+   trl_pack (small) | whole | 12,797 | 1,669.6 | 43.5 % | +1102.7 | 0.0 | +1544.0 | 0.0 | +6.7 | 0 | yes | 2.940 | 4.700 | 18.38 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_pack``
+   trl_fmt (small) | whole | 13,337 | 1,649.1 | 44.5 % | +1115.0 | 0.0 | +1581.9 | 0.0 | +7.4 | 0 | yes | 2.210 | 3.560 | 13.81 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_fmt``
 
-Per block: trl_fc, trl_health, trl_pack and trl_fmt (small) whole (each its own unit); trl_i2c_target is the
-I2C target of trl_i2c (the register file, the rest of that unit, is not run); trl_ctx_clear and
-trl_ctx_commit are the clear engine and the commit FSM of trl_ctx; trl_pack_lane is one lane of
-trl_pack. Rows of 3472a6e and 5dcd56a are of the same RTL; this landing's later fixes changed
-trl_ctx_clear, trl_ctx_commit and trl_health (and trl_in, the register file), so those three rows
-are of the RTL before them. The hold margin: the run with margin 0 on trl_pack_lane gave hold -0.1
-ps at BC, on ``send_valid_q`` through one gate into the ``lane_sof_o`` and ``lane_data_o`` output
-flops of the same clock leaf, where the clock tree's repair had seen +1.35 ps and added no buffer.
-Each row: ``make pnr PNR_BLOCKS=...`` as named, then ``python3 syn/pnr_report.py build/pnr
-BLOCKS`` for the table.
+Which rows cover which unit of trl_top (size taken, instances small / large); the logic in no row,
+with its size in the whole small top's synthesis (Synthesis: ``make synth SYN_BUILD=small``, RTL
+of 5dcd56a):
 
-Run times at NUM_CORES 5 beside the other work: trl_ctx_commit 27 min, trl_pack 39 min, trl_fmt 29
-min (5.0 GB peak). Not run (README, Known issues): trl_in_module and trl_mac_l1 (queued after
-trl_fmt, stopped for want of time before the landing). Not attempted: the whole top, trl_mac_l2,
-a reduced trl_ctx, the register file, the large trl_pack and trl_fmt.
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   unit | rows | logic in no row
+   trl_fc | trl_fc (whole) | none
+   trl_in | trl_in_module (4 / 12) | the shared phase control and the frame stamp
+   trl_mac | trl_mac_l1, trl_mac_l2 (4 / 12 each) | the triplicated frame control and the hand-over to trl_fmt
+   trl_fmt | trl_fmt (whole) | none
+   trl_pack | trl_pack (whole); trl_pack_lane (1 / 1) | none
+   trl_ctx | trl_ctx_clear, trl_ctx_commit with trl_ctx_check, trl_ctx_acc (1 / 1 each); trl_regarray, one bank (5 / 13); trl_ctx_scrub (4 / 12); trl_ctx_scrub_staging (1 / 1) | trl_ctx's own logic, 35,395 cells (the clear engine's logic flattened into it): the SECDED decoders (18 per bank, 90 / 234, 226 cells each as their own top), the decode registers, the bank write ports, the view multiplexers, row tags and module state
+   trl_i2c | trl_i2c_target (1 / 1); register file: trl_regfile_read (1 / 1), trl_regfile_cal (192 / 576) | the register file's own logic and its 28 / 44 other fields (the same module at other widths), 9,538 cells: address decode and refusals, pending write, ERR_CODE, context reads
+   trl_health | trl_health (whole) | none
+   trl_top | none | the reset synchronizers and voters and the joins between units, in trl_top's own 2,543 cells, into which that synthesis flattened trl_fc and the own logic of trl_in, trl_mac and trl_i2c
+
+trl_secded_dec has no clock port, and the stock flow's clock-tree and later steps are untried on
+such a block, so it is not a row. Rows of 3472a6e and 5dcd56a are of the same RTL; this landing's
+later fixes changed trl_ctx_clear, trl_ctx_commit and trl_health (and trl_in, the register file),
+so those three rows are of the RTL before them. The hold margin: the run with margin 0 on
+trl_pack_lane gave hold -0.1 ps at BC, on ``send_valid_q`` through one gate into the
+``lane_sof_o`` and ``lane_data_o`` output flops of the same clock leaf, where the clock tree's
+repair had seen +1.35 ps and added no buffer. Each row: ``make pnr PNR_BLOCKS=...`` as named, then
+``python3 syn/pnr_report.py build/pnr BLOCKS`` for the table.
+
+Blocks not yet routed, the flow's synthesis and the TMR check only (``make -C syn
+pnr-synth-small.BLOCK``, NUM_CORES 2, one at a time, RTL of 608aab8; trl_mac_l1 from the queue's
+first attempt, ``make -C syn pnr-small.trl_mac_l1``, e39f618):
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   block (small) | cells | area um2 | TMR check | synthesis wall time
+   trl_regfile_cal | 267 | 42.1 | PASS: 1 register, 20 bits | 32 s
+   trl_ctx_scrub | 3,121 | 619.6 | PASS: 3 registers, 68 bits | 45 s
+   trl_ctx_scrub_staging | 3,418 | 647.2 | PASS: 3 registers, 68 bits | 54 s
+   trl_ctx_acc | 5,743 | 672.8 | PASS: 3 registers, 79 bits | 1 min 33 s
+   trl_regfile_read | 7,164 | 759.0 | skipped: no triplicated register in its RTL | 1 min 7 s
+   trl_in_module | 14,173 | 1,986.5 (its ring RAM macro included) | PASS: 2 registers, 17 bits | 1 min 56 s
+   trl_regarray | 37,517 | 5,495.1 | skipped: no triplicated register in its RTL | 1 min 27 s
+   trl_mac_l1 | 42,089 | 5,286.1 | failed: no triplicated register in its RTL (before the skip list had it) | 4 min
+   trl_mac_l2 | 57,174 | 7,215.0 | skipped: no triplicated register in its RTL | 5 min 16 s
+
+Peak memory of each synthesis 0.3 to 0.4 GB; trl_in_module is of the RTL before the change queued
+for it. The queue's first attempt of trl_mac_l1 stopped at that TMR check, which fails a block with
+no triplicated register unless ``syn/Makefile`` lists it (TMR_FREE); the datapath blocks
+trl_mac_l1, trl_mac_l2, trl_regarray and trl_regfile_read are now listed. Run times at NUM_CORES 5 beside the other work: trl_ctx_commit 27
+min, trl_pack 39 min, trl_fmt 29 min (5.0 GB peak). Not run (README, Known issues): floorplan to
+final report of the blocks above. Not attempted: the whole top, the large trl_pack and trl_fmt.
 
 Netlist tests
 =============

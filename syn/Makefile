@@ -5,9 +5,12 @@ SYN_BUILD ?= large
 SYN_UNITS_large := trl_mac trl_ctx trl_in trl_i2c trl_pack trl_fmt trl_fc trl_health
 SYN_UNITS_small := trl_top
 SYN_UNITS ?= $(SYN_UNITS_$(SYN_BUILD))
-# pnr blocks as BUILD.MODULE, small ones first (Sign-off figures, Place and route, says which size each is).
-PNR_BLOCKS ?= small.trl_fc small.trl_i2c_target small.trl_ctx_clear small.trl_pack_lane small.trl_health \
-              small.trl_ctx_commit small.trl_pack small.trl_fmt
+# pnr blocks as BUILD.BLOCK, smallest first (Sign-off figures, Place and route, says which size each is
+# and which unit of trl_top it covers); BLOCK is a module, or a name in config.mk for other parameters.
+PNR_BLOCKS ?= small.trl_regfile_cal small.trl_ctx_clear small.trl_fc small.trl_i2c_target small.trl_ctx_scrub \
+              small.trl_ctx_scrub_staging small.trl_pack_lane small.trl_ctx_acc small.trl_health \
+              small.trl_regfile_read small.trl_ctx_commit small.trl_pack small.trl_fmt small.trl_in_module \
+              small.trl_regarray small.trl_mac_l1 small.trl_mac_l2
 REPO := $(abspath ..)
 NUM_CORES ?= 3
 orfs = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \

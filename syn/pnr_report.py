@@ -6,7 +6,14 @@ import re
 import sys
 
 MODULES = {"large": 12, "small": 4}
-ONE_MODULE = ("trl_in_module", "trl_mac_l1", "trl_mac_l2")  # blocks that are one sensor module
+# blocks that are one sensor module's instance (one bank and its scrubber for the context store)
+ONE_MODULE = ("trl_in_module", "trl_mac_l1", "trl_mac_l2", "trl_regarray", "trl_ctx_scrub")
+PARTS = ("trl_regfile_cal",)  # one of many instances per module: no energy per module
+# size taken: the unit of trl_top that a block is part of; any other block is a whole unit
+PART_OF = {"trl_i2c_target": "trl_i2c", "trl_regfile_read": "trl_i2c", "trl_regfile_cal": "trl_i2c",
+           "trl_ctx_clear": "trl_ctx", "trl_ctx_commit": "trl_ctx", "trl_ctx_acc": "trl_ctx",
+           "trl_ctx_scrub": "trl_ctx", "trl_ctx_scrub_staging": "trl_ctx", "trl_regarray": "trl_ctx",
+           "trl_pack_lane": "trl_pack", "trl_in_module": "trl_in", "trl_mac_l1": "trl_mac", "trl_mac_l2": "trl_mac"}
 
 
 def metrics(path, *keys):
@@ -51,10 +58,12 @@ def pnr_row(work, build, top):
     routed = "yes" if drc == 0 and unrouted == 0 else f"no ({unrouted:.0f} nets not in detailed route)"
     failed = [f"{top}: negative slack"] if min(wc[:3] + bc[:3]) < 0 else []
     failed += [] if routed == "yes" else [f"{top}: not routed cleanly ({drc:.0f} DRC)"]
-    return [f"{top} ({build})", f"{cells:,.0f}", f"{area:,.1f}", f"{util * 100:.1f} %", f"{wc[0]:+.1f}", f"{wc[1]:.1f}",
-            f"{bc[0]:+.1f}", f"{bc[1]:.1f}", f"{min(wc[2], bc[2]):+.1f}", f"{drc:.0f}", routed,
+    taken = f"unit of {PART_OF[top]}" if top in PART_OF else "whole"
+    return [f"{top} ({build})", taken, f"{cells:,.0f}", f"{area:,.1f}", f"{util * 100:.1f} %",
+            f"{wc[0]:+.1f}", f"{wc[1]:.1f}", f"{bc[0]:+.1f}", f"{bc[1]:.1f}", f"{min(wc[2], bc[2]):+.1f}",
+            f"{drc:.0f}", routed,
             f"{watts['WC'] * 1e3:.3f}", f"{watts['BC'] * 1e3:.3f}",
-            f"{watts['WC'] * 25e-9 / modules * 1e12:.2f} ({modules})",  # pJ per module and 25 ns crossing
+            "-" if top in PARTS else f"{watts['WC'] * 25e-9 / modules * 1e12:.2f} ({modules})",  # per 25 ns crossing
             open(f"{work}/{build}.{top}.commit").read().strip(), f"`make pnr PNR_BLOCKS={build}.{top}`"], failed
 
 
@@ -70,10 +79,10 @@ def synth_row(work, build, top):
 
 synth = sys.argv[1] == "--synth"
 work, blocks = sys.argv[1 + synth], sys.argv[2 + synth:]
-print("| block | cells | area um2 |" if synth else "| block (build) | cells | area um2 | util | WNS WC ps | TNS WC ps | "
-      "WNS BC ps | TNS BC ps | hold WNS ps | DRC | routed | power WC mW | power BC mW | "
+print("| block | cells | area um2 |" if synth else "| block (build) | size taken | cells | area um2 | util | "
+      "WNS WC ps | TNS WC ps | WNS BC ps | TNS BC ps | hold WNS ps | DRC | routed | power WC mW | power BC mW | "
       "pJ per module and crossing, WC (modules) | commit | make target |")
-print("|---|---|---|" if synth else "|" + "---|" * 16)
+print("|---|---|---|" if synth else "|" + "---|" * 17)
 errors = []
 for block in blocks:
     try:
