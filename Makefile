@@ -8,7 +8,8 @@ LINT_WAIVERS := rtl/trl_lint.vlt
 .PHONY: all ci ci-static tb-build-ci lint test elab synth pnr clean model-test
 all: ci
 # CI: the checks that need no bench build (two at a time on more than 3 cores, else one) beside the
-# two bench builds on every core (the small build first; the checks end first and leave the cores),
+# two bench builds on every core (the small build first; the checks end first and leave the cores;
+# Verilator's C++ make joins this make's job server, so that has a slot per core),
 # then the test list (whose runs are the coverage runs) on every core with the unit benches' runs
 # beside it (one at a time, on their instrumented builds, which stand for make unit_pack and make
 # unit_i2c here; after the list they would leave all cores but one idle), the coverage report,
@@ -17,7 +18,7 @@ CI_STATIC_JOBS := $(shell echo $$(( $(JOBS) > 3 ? 2 : 1 )))
 CI_TB_JOBS     := $(JOBS)
 ci:
 	@start=$$(date +%s); fail=0; \
-	$(MAKE) --no-print-directory -j2 ci-static tb-build-ci || fail=1; \
+	$(MAKE) --no-print-directory -j$(JOBS) ci-static tb-build-ci || fail=1; \
 	echo "ci: checks and bench builds $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory -j2 -Otarget TB_JOBS=$(JOBS) tb-test cov-units || fail=1; \
 	echo "ci: test list and unit coverage runs $$(( $$(date +%s) - start )) s"; \
