@@ -14,7 +14,7 @@ orfs = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/conf
        SYN_BUILD=$(1) SYN_UNIT=$(2) WORK_HOME=$(REPO)/build/$(3) NUM_CORES=$(NUM_CORES)
 # Every triplicated bit keeps three flops (the reset tree only in the whole top). Blocks with no
 # triplicated register in their RTL are listed, and the check says it is skipped.
-TMR_FREE := trl_pack_lane
+TMR_FREE := trl_pack_lane trl_mac_l1 trl_mac_l2 trl_regarray
 check_tmr = $(if $(filter $(2),$(TMR_FREE)),@echo "check_tmr skipped: $(2) has no triplicated register", \
             python3 $(CURDIR)/check_tmr.py $(if $(filter trl_top,$(2)),,--unit) \
             $(REPO)/build/$(3)/results/asap7/$(2)/$(1)/1_2_yosys.v)
