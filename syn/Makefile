@@ -40,7 +40,7 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	python3 $(CURDIR)/pnr_report.py $(REPO)/build/pnr $(PNR_BLOCKS)
 
 # Each block from scratch: the flow's steps are file targets and would keep results of an older config.
-# pnr-synth-BUILD.MODULE alone: the flow's synthesis and the TMR check, for the block's cell count.
+# pnr-synth-BUILD.BLOCK alone: the flow's synthesis and the TMR check, for the block's cell count.
 pnr-synth-%:
 	rm -rf $(foreach d,logs reports results objects,$(REPO)/build/pnr/$(d)/asap7/$(pnr_top)/$(pnr_build))
 	@mkdir -p $(REPO)/build/pnr
