@@ -30,26 +30,27 @@ gls-xstart gls-upset: gls-%:
 	$(call gls_run,$(gls_dir),$(gls_netlist),$(gls_top),,$*,)
 
 # The whole small top, synthesized (1_2_yosys.v, hierarchical), one instance (two would not fit in
-# memory beside the other builds): X-start for GLS_TOP_CYCLES cycles, its outputs recorded; then
+# memory beside the other builds), through its ports: lock, BCR and LINK_RESET by fast commands,
+# ORBIT_LEN written over I2C, random module inputs. X-start records the outputs; the upset run flips
 # GLS_TOP_FLIPS copy flops of the configuration registers and the commit FSM's state and command
-# (evenly spaced over their copies and bits) flipped one at a time, outputs against that record
-# (same seed, so the same stimulus).
+# (every register, evenly over its copies and bits), outputs against that record (same seed and
+# stimulus), then two copies of an ORBIT_LEN bit, which must change an output.
 GLS_TOP_NETLIST ?= $(CURDIR)/build/syn/results/asap7/trl_top/small/1_2_yosys.v
 GLS_TOP_UPSET   ?= u_regfile\.(u_ctrl|u_orbit_len|u_bcr_value|u_train_len)\.u_reg\.|u_commit\.(u_state|u_cmd)\.
+GLS_TOP_CONTROL ?= u_orbit_len
 GLS_TOP_FLIPS   ?= 24
-# X-start length: the upset run's (FLIP_GAP 23 cycles a flip) and one gap more
-GLS_TOP_CYCLES  ?= $(shell echo $$((23 * ($(GLS_TOP_FLIPS) + 2))))
 GLS_TOP_DIR     := $(GLS_BUILD)/small.trl_top
 
 $(GLS_TOP_DIR)/tb.vvp: $(GLS_TOP_NETLIST) dv/gls/tb_netlist.sv dv/gls/gen_dut.py
 	@mkdir -p $(@D)
-	python3 dv/gls/gen_dut.py $< trl_top --duts 1 --upset '$(GLS_TOP_UPSET)' --max $(GLS_TOP_FLIPS) > $(@D)/tb_netlist_dut.svh
+	python3 dv/gls/gen_dut.py $< trl_top --duts 1 --upset '$(GLS_TOP_UPSET)' --max $(GLS_TOP_FLIPS) \
+	  --control '$(GLS_TOP_CONTROL)' > $(@D)/tb_netlist_dut.svh
 	/usr/bin/time -f "iverilog: %e s, %M kB" iverilog -g2012 -I$(@D) -s tb_netlist -o $@ dv/gls/tb_netlist.sv $< \
 	  $(GLS_CELLS) > $(@D)/iverilog.log 2>&1 || (grep -v "ifnone with an edge" $(@D)/iverilog.log; exit 1)
 	tail -1 $(@D)/iverilog.log
 
 $(GLS_TOP_DIR)/ref_outs.txt: $(GLS_TOP_DIR)/tb.vvp
-	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +CYCLES=$(GLS_TOP_CYCLES) +REF_OUT=$@.part 2>&1 | \
+	/usr/bin/time -f "vvp: %e s, %M kB" vvp -n $< +TEST=xstart +REF_OUT=$@.part 2>&1 | \
 	  tee $(GLS_TOP_DIR)/xstart.log
 	grep -q '^RESULT PASS' $(GLS_TOP_DIR)/xstart.log
 	mv $@.part $@
