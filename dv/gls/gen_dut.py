@@ -17,6 +17,9 @@ PLAIN = re.compile(r'^[A-Za-z_][A-Za-z0-9_$]*$')
 # Output payloads that mean something only with their bundle's valid (trl_desc_if): datapath flops
 # without reset, loaded with a valid descriptor, so unknown until the first one after reset.
 QUALIFIED = {'desc.desc': 'desc.valid'}
+# Without a mismatch output (trl_health) a block reports its own upsets here: ERR_STATUS.VOTER (bit 3)
+# and alarm_o (Interface specification, Registers); the flipped twin may show them, the reference not.
+OWN_REPORT = {'health.err_status': 1 << 3, 'alarm_o': 1}
 
 
 def ident(name):
@@ -140,6 +143,8 @@ def main():
     print(f'localparam int SDA_OE_BIT = {bit_of(outs, "i2c_sda_oe_o") if top_level else 0};')
     print(f'localparam int SOF_BIT = {bit_of(outs, "lane_sof_o") if top_level else 0};')
     print(f'localparam int LANE_BIT = {bit_of(outs, "lane_data_o") if top_level else 0};')
+    report = 0 if mms or top_level else sum(OWN_REPORT[n] << bit_of(outs, n) for n, _ in outs if n in OWN_REPORT)
+    print(f"localparam logic [OUT_BITS-1:0] REPORT_BITS = OUT_BITS'('h{report:x});")
     print('logic [IN_BITS-1:0] stim;')
     print('for (genvar k = 0; k < NUM_DUTS; k++) begin : g_dut')
     print('  logic [OUT_BITS-1:0] outs;')

@@ -33,6 +33,7 @@ module tb_netlist;
   int errors = 0;
   int flips = 0;
   int mismatch_cycles = 0;
+  int report_cycles = 0;  // the flipped twin's own upset report (REPORT_BITS) with the reference's clear
   int seen;
   logic flip_val;
   logic flip_val2;
@@ -60,7 +61,7 @@ module tb_netlist;
   int bc_last = -1;
 
   // NUM_DUTS, TOP_LEVEL, HAS_MISMATCH, IN_BITS, OUT_BITS, NUM_COPY_FLOPS, NUM_UPSET_FLOPS, CONTROL_FLIP,
-  // SDA_OE_BIT, SOF_BIT, LANE_BIT, stim, g_dut[0] (reference) and g_dut[1] (flipped) with their outs, outs_checked and mismatch
+  // SDA_OE_BIT, SOF_BIT, LANE_BIT, REPORT_BITS, stim, g_dut[0] (reference) and g_dut[1] (flipped) with their outs, outs_checked and mismatch
   // words, check_copies_known, show_upset, flip_copy, release_copy, has_other_copy.
   `include "tb_netlist_dut.svh"
   wire [OUT_BITS-1:0] twin_outs = g_dut[NUM_DUTS-1].outs;
@@ -226,6 +227,8 @@ module tb_netlist;
     end
     if (!HAS_MISMATCH && test == "upset")
       $display("NOTE no mismatch output: flips judged on the outputs only, not on their report");
+    if (REPORT_BITS != 0 && test == "upset")
+      $display("NOTE the flipped instance's own upset report (ERR_STATUS.VOTER, alarm_o) in %0d cycles", report_cycles);
     $display("FIGURE %s seed %0d: %0d copy flops, %0d flips, %0d mismatch cycles, %0d cycles, outputs changed in %0d",
              test, seed, NUM_COPY_FLOPS, flips, mismatch_cycles, run_cycles, output_changes);
     $display("RESULT %s", errors == 0 ? "PASS" : "FAIL");
@@ -243,10 +246,11 @@ module tb_netlist;
         if (errors < 10) $display("ERROR %t unknown output %b", $time, g_dut[0].outs);
         errors++;
       end
-      if (g_dut[0].outs !== twin_outs) begin
+      if (((g_dut[0].outs ^ twin_outs) & ~(REPORT_BITS & twin_outs & ~g_dut[0].outs)) !== '0) begin
         if (errors < 10) $display("ERROR %t outputs differ after flip %0d", $time, flips);
         errors++;
       end
+      if ((REPORT_BITS & twin_outs & ~g_dut[0].outs) != '0) report_cycles++;
       if ((NUM_DUTS == 2 || no_flips) && g_dut[0].mismatch !== '0) begin  // g_dut[0] unflipped
         if (errors < 10) $display("ERROR %t mismatch without a flip", $time);
         errors++;
