@@ -55,8 +55,10 @@ reference model's self-test. "Not yet built" names the feature that will carry t
        last reset every counter equals the model's count from zero and ``alarm_o`` equals
        ERR_STATUS); ``alarm_o`` is not checked in the cycles right after reset; the netlist
        X-start runs (``make gls-xstart``, ``make gls-top-xstart``) on the routed ``trl_fc``,
-       ``trl_i2c_target``, ``trl_ctx_clear``, ``trl_health`` and ``trl_pack_lane`` and on the synthesized
-       small top (every output known from reset on, 598 cycles); ``small/ctx_reset``, ``large/ctx_reset``
+       ``trl_i2c_target``, ``trl_ctx_clear``, ``trl_health``, ``trl_pack_lane``, ``trl_ctx_commit``,
+       ``trl_pack`` and ``trl_fmt`` and on the synthesized
+       small top (every output known from reset on, 5,398 cycles through the ports: lock, BCR,
+       LINK_RESET, an I2C write); ``small/ctx_reset``, ``large/ctx_reset``
        (reset with live modules, banks, commits and counters, then every counter zero)
    * - 5
      - A swap releases an auto-quarantined module, then its last old-select frame re-quarantines

@@ -438,62 +438,90 @@ Netlist tests
 routed block (``GLS_BLOCK=BUILD.MODULE``, default ``small.trl_fc``) with the platform's RVT cell models,
 every flop unknown at the start, the other inputs random with a few bits changing per cycle.
 ``gls-xstart``: after eight reset cycles every output is known in every cycle and every copy flop
-of the triplicated registers is known. ``gls-upset``: each copy flop in turn is forced to its
-inverse for one cycle on one of two instances; the outputs must equal the other instance's in
-every cycle and the mismatch output must rise within the 23 cycles after each flip. ``gls-port``: the small top bench (Verilator) with
+of the triplicated registers is known; trl_fmt's ``desc.desc`` only while ``desc.valid`` is high
+(the descriptor payload has no reset and loads with a valid descriptor). ``gls-upset``: each copy
+flop in turn takes a one-cycle upset on one of two instances; the outputs must equal the other
+instance's in every cycle and the mismatch output must rise within the 23 cycles after each flip.
+``gls-port``: the small top bench (Verilator) with
 ``trl_fc`` as its routed netlist inside the RTL top, ``smoke`` seed 1, every lane frame against the
 model; trl_fc is seen only through its ports (the bench's trl_fc backdoors are compiled out by
 TB_FC_NETLIST, and that build refuses every other test).
+
+The upset. Every flop of these netlists is ``DFFHQx4``, whose state is the output of a UDP that
+Icarus cannot write; its ``delayed_D`` and ``delayed_CLK`` are the pin nets themselves (a force on
+one cell's ``delayed_D`` moved the D of every flop on that net). So the bench forces the copy's own
+D net to its inverse from 0.1 ns before a rising edge to 0.1 ns after: the cell captures the wrong
+value, holds it for one cycle and reloads from the voter at the next edge by the design's logic.
+``gen_dut.py`` fails unless that net has only its driver and that pin. A force on Q for one cycle
+(the bench before) leaves the UDP's state alone; as ``DFFHQx4``'s next state is D alone it showed
+the same at the outputs, but it is not an upset of the cell. On the blocks with a mismatch output
+each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
    run | block | result | figures
-   ``make gls-xstart`` | trl_fc (small), this landing's netlist (3472a6e) | pass | 183 copy flops known after reset, outputs known for 4,255 cycles (changed in 4,252), seed 1
-   ``make gls-upset`` | trl_fc (small), this landing's netlist (3472a6e) | pass | 183 flips, one at a time: outputs unchanged, a mismatch after each, seed 1
-   ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), this landing's netlist (3472a6e) | pass | 270 copy flops known, ``i2c_sda_oe_o`` and every other output known for 6,256 cycles, seed 1
-   ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), this landing's netlist (3472a6e) | pass, weak | 270 flips, outputs unchanged; random pins never address the target, so its outputs changed in 6 cycles only
-   ``make gls-xstart GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), this landing's netlist (3472a6e) | pass | 81 copy flops known, outputs known for 1,909 cycles (changed in 346), seed 1
-   ``make gls-upset GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), this landing's netlist (3472a6e) | pass | 81 flips (every copy of the clear engine's registers): outputs unchanged, a mismatch after each, seed 1
-   ``make gls-xstart GLS_BLOCK=small.trl_health`` | trl_health (small), netlist of 3472a6e (before the mismatch-report alignment) | pass | 1,008 copy flops known, outputs known for 25,230 cycles (changed in 9,044), seed 1; 164 s, 54 MB
-   ``make gls-upset GLS_BLOCK=small.trl_health`` | the same | pass, weak | 1,008 flips, one at a time: the two instances' outputs equal in 23,207 cycles (changed in 8,330); no mismatch output, so no flip's report is checked, and the random ``health.rd_addr`` seldom reads a counter; 228 s, 54 MB
-   ``make gls-xstart GLS_BLOCK=small.trl_pack_lane`` | trl_pack_lane (small), netlist of 1b446e5 | pass | no triplicated state; outputs known for 2,046 cycles (changed in 315), seed 1; 7 s, 30 MB
+   ``make gls-xstart`` | trl_fc (small), netlist of 3472a6e | pass | 183 copy flops known after reset, outputs known for 6,256 cycles (changed in 6,252), seed 1
+   ``make gls-upset`` | the same | pass | 183 one-cycle upsets: outputs unchanged, one mismatch cycle each (183)
+   ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), netlist of 3472a6e | pass | 270 copy flops known, ``i2c_sda_oe_o`` and every other output known for 8,257 cycles, seed 1
+   ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | the same | pass, weak | 270 upsets, outputs unchanged, one mismatch cycle each; random pins never address the target, so its outputs changed in 6 cycles only
+   ``make gls-xstart GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), netlist of 3472a6e | pass | 81 copy flops known, outputs known for 3,910 cycles (changed in 727), seed 1
+   ``make gls-upset GLS_BLOCK=small.trl_ctx_clear`` | the same | pass | 81 upsets (every copy of the clear engine's registers): outputs unchanged, one mismatch cycle each
+   ``make gls-xstart GLS_BLOCK=small.trl_health`` | trl_health (small), netlist of 3472a6e (before the mismatch-report alignment) | pass | 1,008 copy flops known, outputs known for 25,231 cycles (changed in 9,044), seed 1; 59 s, 56 MB
+   ``make gls-upset GLS_BLOCK=small.trl_health`` | the same | pass, weak | 1,008 upsets, one at a time: the two instances' outputs equal in 23,208 cycles (changed in 8,330) but for the flipped one's own ERR_STATUS.VOTER and ``alarm_o`` (3 cycles, the reference's bit clear); no mismatch output, so no flip's report is required, and the random ``health.rd_addr`` seldom reads a counter; 86 s, 56 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_pack_lane`` | trl_pack_lane (small), netlist of 1b446e5 | pass | no triplicated state; outputs known for 2,047 cycles (changed in 315), seed 1; 6 s, 30 MB
    ``make gls-upset GLS_BLOCK=small.trl_pack_lane`` | the same | fails, as written | no copy flop to flip (the run says so)
-   ``make gls-port`` | trl_fc (small), netlist of 3472a6e, in the small top | pass | ``smoke`` seed 1: 231 lane frames against the model, 0 mismatches; bench build 783 s (Verilator, -j 2), run 0.6 s
-   ``make gls-xstart GLS_BLOCK=small.trl_ctx_commit`` | trl_ctx_commit (small), netlist of 5dcd56a (before this landing's busy-rule fix) | pass | 312 copy flops known, outputs known for 9,222 cycles (changed in 6,937), seed 1; 147 s, 78 MB
-   ``make gls-upset GLS_BLOCK=small.trl_ctx_commit`` | the same | pass | 312 flips, one at a time: outputs unchanged, a mismatch after each, seed 1; 127 s, 78 MB
-   ``make gls-xstart GLS_BLOCK=small.trl_pack`` | trl_pack (small), netlist of 5dcd56a | pass, weak | 99 copy flops known, outputs known for 4,323 cycles, but changed in 3 only (random descriptors seldom make a frame), seed 1; 60 s, 97 MB
-   ``make gls-upset GLS_BLOCK=small.trl_pack`` | the same | pass, weak | 99 flips: outputs unchanged, a mismatch after each; outputs changed in 1 of 2,300 cycles; 29 s, 97 MB
-   ``make gls-xstart GLS_BLOCK=small.trl_fmt`` | trl_fmt (small), netlist of 5dcd56a | pass | 102 copy flops known, outputs known for 4,392 cycles (changed in 2,448), seed 1; 73 s, 99 MB
-   ``make gls-upset GLS_BLOCK=small.trl_fmt`` | the same | **fail** | 102 flips, outputs unchanged and a mismatch after each, but the outputs unknown in the first two checked cycles after reset (2 errors), which the X-start run of the same netlist and seed does not show; not analysed; 37 s, 99 MB
-   ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 598 cycles (changed in 164), seed 1; iverilog 144 s, 8.6 GB; vvp 508 s, 3.0 GB
-   ``make gls-top-upset`` | the same | pass, weak | 24 flips, one at a time: outputs equal the X-start run's for 575 cycles (changed in 158); vvp 387 s, 3.0 GB; on a scratch copy with the forces never released it passes too (below)
-   ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run
+   ``make gls-port`` | trl_fc (small), netlist of 3472a6e, in the small top | pass | ``smoke`` seed 1: 231 lane frames against the model, 0 mismatches; bench build 783 s (Verilator, -j 2), run 0.6 s; not rerun with this bench
+   ``make gls-xstart GLS_BLOCK=small.trl_ctx_commit`` | trl_ctx_commit (small), netlist of 5dcd56a (before this landing's busy-rule fix) | pass | 312 copy flops known, outputs known for 9,223 cycles (changed in 6,937), seed 1; 160 s, 78 MB
+   ``make gls-upset GLS_BLOCK=small.trl_ctx_commit`` | the same | pass | 312 upsets, one at a time: outputs unchanged, one mismatch cycle each; 103 s, 78 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_pack`` | trl_pack (small), netlist of 5dcd56a | pass, weak | 99 copy flops known, outputs known for 4,324 cycles, but changed in 3 only (random descriptors seldom make a frame), seed 1; 60 s, 97 MB
+   ``make gls-upset GLS_BLOCK=small.trl_pack`` | the same | pass, weak | 99 upsets: outputs unchanged, one mismatch cycle each; outputs changed in 1 of 2,301 cycles; 52 s, 97 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_fmt`` | trl_fmt (small), netlist of 5dcd56a | pass | 102 copy flops known, outputs known for 4,393 cycles (changed in 2,448), ``desc.desc`` while ``desc.valid``, seed 1; 93 s, 99 MB; before that exception it failed as the upset run did (below)
+   ``make gls-upset GLS_BLOCK=small.trl_fmt`` | the same | pass | 102 upsets: outputs unchanged, one mismatch cycle each, 2,370 cycles (changed in 1,379); 38 s, 99 MB
+   ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 5,398 cycles (changed in 1,357), seed 1; the ORBIT_LEN write acknowledged in all 7 bytes; module 0's header in 278 lane frames, back to BC 0 in 42; iverilog 132 s, 8.6 GB; vvp 2,526 s, 3.0 GB
+   ``make gls-top-upset`` | the same | not run | waiting for memory (11 GB free for a whole-top run) when this was written
+   ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run; not retried (the place-and-route queue held the heavy lock)
    ``make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...`` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 226 s, run 12 s
 
 Whole small top (``GLS_TOP_NETLIST=`` the ``1_2_yosys.v`` of ``make synth SYN_BUILD=small``): one
-instance in Icarus, fast-command lock on IDLE strobes, idle I2C, random module inputs.
-``gls-top-xstart``: as ``gls-xstart``, and its outputs are recorded; ``gls-top-upset``: 24 copy
-flops of CTRL, ORBIT_LEN, BCR_VALUE, TRAIN_LEN and the commit FSM's state and command (evenly
-spaced over their bits and copies) flipped one at a time, 23 cycles apart, the outputs against
-that record (same seed, same stimulus); the top has no mismatch port, so no flip's report is
-checked. ``gls-top-port``: the small top bench (Verilator) on the netlist, ``smoke`` seed 1 with
+instance in Icarus, through its ports only: the first strobe out of reset locks it, then a strobe
+every crossing (BCR on crossing 4 of every 8, LINK_RESET on crossing 10 of every 29, IDLE
+otherwise), random module inputs, and ORBIT_LEN = 6 written through the I2C pins (one word,
+START to STOP; SCL at 68 cycles a bit, the target's limits rather than Fast-mode Plus; byte 3 ends
+on phase 9, so its request falls on phase 4 or 5). Then 24 copy flops take one-cycle upsets, 23
+cycles apart: 5 of the commit FSM's command, 4 each of its state, ORBIT_LEN, BCR_VALUE and
+TRAIN_LEN, the 3 of CTRL, evenly over copies and bits; last, the negative control, two copies of
+ORBIT_LEN bit 0, and 400 cycles after it. ``gls-top-xstart``: as ``gls-xstart``, its outputs
+recorded; ``gls-top-upset``: the outputs against that record (same seed and stimulus) in every
+cycle up to the control, and the control must change an output, else the run fails (the stimulus
+would not use the register). The top has no mismatch port, so no flip's report is checked.
+In use during the flips: BCR_VALUE (each BCR loads BC from it), ORBIT_LEN (BC counts 0..5
+between BCRs) and TRAIN_LEN (16 training frames after each LINK_RESET), all in module 0's lane
+header or the training words. Not in use: CTRL (REPORT_CORRECTED shows only in a corrected
+frame, which nothing at the ports makes) and the commit FSM (IDLE throughout: a STAGE needs a
+CTX_CMD write, 4,450 cycles of I2C at 0.47 s a cycle); their flips show only that one copy
+does not reach the outputs.
+``gls-top-port``: the small top bench (Verilator) on the netlist, ``smoke`` seed 1 with
 module 0 staged and committed through the I2C pins (a sparse image: one layer-1 tap, one layer-2
 weight, a bias and SHIFT_L2; 53 bytes), every lane frame against the model; each write reaches
 the model on the cycle the pins place it (130 cycles after the SCL rise of the word's last bit,
 every write held to phases 3..6), its ACK against the model's answer; no register read. A block
-without a mismatch output (trl_health) is judged on its outputs only, and a block with no
+without a mismatch output (trl_health) is judged on its outputs only (the flipped instance may
+show its own upset in ERR_STATUS.VOTER and ``alarm_o``), and a block with no
 triplicated state fails ``gls-upset``, each run saying so; ``GLS_PNR`` names another tree's
 ``make pnr`` results.
 
 Each check was seen to fail on a scratch copy of the bench: with the copies' resets never applied
-``gls-xstart`` fails (copy flops and outputs unknown), with a forced flop never released
-``gls-upset`` fails (outputs differ once two copies of a bit are forced; on trl_health from flip
-105 on; with one instance against a recorded run, on trl_fc from flip 19 on). ``gls-top-upset``
-does not: in its 575 idle cycles (no BCR, LINK_RESET, orbit wrap, command or corrected frame) its
-24 registers do not reach the outputs, so it shows that one flip leaves the outputs alone, not
-that the voter masked it. The whole-top smoke with its context load fails on a scratch copy of
+``gls-xstart`` fails (copy flops and outputs unknown); with the Q forces of the bench before never
+released ``gls-upset`` failed (outputs differ once two copies of a bit are forced; on trl_health
+from flip 105 on; with one instance against a recorded run, on trl_fc from flip 19 on); with two
+copies of each bit upset as above, ``gls-upset`` on trl_fmt fails from flip 1 on. ``gls-top-upset``
+carries its own negative control (above). trl_fmt's failure before this change was the bench's:
+``desc.desc`` is unknown from reset until the first ``lat.valid`` (seed 1: the first two checked
+cycles; seed 2: at least ten) while ``desc.valid`` is low, in the X-start run as in the upset run
+of the present netlist; the earlier X-start pass was not reproduced.
+The whole-top smoke with its context load fails on a scratch copy of
 the RTL whose neuron rounding is dropped (``trl_mac_requant``: aligned crossing 14,928, latent 0
 expected 2, seen 1), which the earlier quarantined-only smoke could not see. ``gls-port`` was not
 run against a planted netlist fault.
