@@ -134,8 +134,9 @@ then arrives off phase, and the fourth on that phase restarts the block as above
 to the relocking strobe the outputs, FRAME_ERR_CNT and TRAIN_DROP_CNT are not specified, and the
 commit and clear FSMs step on the upset phase's crossings; a test places such an upset with no
 commit, clear or register write in flight. The bound below holds from the relock: with a strobe
-every crossing, an upset in crossing u is followed by the relock in crossing u + 5, and the lane
-frames of crossing u + 11 on follow the rules again.
+every crossing, an upset shown on phases 1..9 of crossing u is followed by the relock in crossing
+u + 5 (u + 4 for one shown on phase 0, whose strobe is already off phase), and the lane frames of
+crossing u + 11 on follow the rules again.
 
 ======================  ========================================================================
 at the new lock         state
@@ -792,7 +793,9 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   clear FSM: ``trl_top.u_ctx.u_clear.u_state.copy_q[i]``; writing two copies forces a state
   (watchdog tests);
 * triplicated registers (three copies ``copy_q[0..2]`` each), for upset tests:
-  ``u_fc.u_fc_in`` ({strobe, code[7:0], phase 0} of the previous cycle), ``u_fc.u_phase``, ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
+  ``u_fc.u_fc_in`` ({strobe, code[7:0], phase[3:0]} of the previous cycle, phase 0 while
+  unlocked), ``u_fc.u_run`` (off-phase run {length[2:0], phase[3:0]}), ``u_fc.u_phase``,
+  ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
   ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
   ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_deficit`` (the deficits D_m, w bits each at
   [w m + w - 1 : w m]), ``u_i2c.u_regfile.u_ctrl.u_reg``,
@@ -815,7 +818,8 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
 * phase restart: write ``trl_top.u_fc.u_phase.copy_q[0]`` and ``copy_q[1]`` with one value in
   10..15 between two clock edges; the voted ``u_fc.u_phase.q_o`` shows it until the next edge
   (the cycle of the forced value), when the copies reload from the design. Timing, Phase
-  restart, gives the outputs and the bound; no reset afterwards;
+  restart, gives the outputs and the bound; no reset afterwards. The same write of a value in
+  0..9 other than the phase due is the phase upset of that section;
 * reset tree (upset tests): synchronizer k = 0..2 ``trl_top.g_rst[k].u_sync.sync_q``, its 2-of-3
   voter (the reset of TMR copy k) ``trl_top.g_rst[k].u_vote.rst_no``, the single-copy reset
   voter ``trl_top.u_rst_vote``;
