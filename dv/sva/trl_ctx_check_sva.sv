@@ -41,7 +41,13 @@ module trl_ctx_check_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_i |-> code_i inside {ERR_NONE, ERR_CHECK_UNCORR, ERR_CHECK_CRC, ERR_CHECK_RANGE});
   // Result three cycles after row 9: row 9 at (k+2, 1) gives done at (k+2, 4), before (k+2, 9).
+  // Written with $past: Verilator 5.052 passed a sequence antecedent (a ##1 b |=> c) vacuously.
   a_result_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_i && (row_i == ROW_BITS'(CTX_ROWS - 1)) ##1 !start_i ##1 !start_i |=> done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      take_i && (row_i == ROW_BITS'(CTX_ROWS - 1)), 3
+  ) && $past(
+      !start_i, 2
+  ) && $past(
+      !start_i
+  ) |-> done_i);
 endmodule
