@@ -259,6 +259,30 @@ module tb_i2c_ctrl (
     for (int i = 7; i > 7 - n; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
   endtask
 
+  // A byte cut by STOP (rstart 0) or repeated START after its n most significant bits: the
+  // condition is an SDA edge in the SCL-high time of bit 8 - n (sent as 0 for STOP, 1 for
+  // START), with no clock of its own; n = 8 cuts in bit 0, before the ACK slot. n = 0: the
+  // condition right after an ACK slot, with its own clock (the target pulls SDA in the slot).
+  task automatic cut_byte(input logic [7:0] b, input int n, input bit rstart);
+    /*verilator no_inline_task*/
+    bit seen;
+    if (n == 0) begin
+      if (rstart) rstart_cond();
+      else stop_cond();
+      return;
+    end
+    for (int i = 7; i > 8 - n; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
+    bit_slot(rstart, 1'b1, CAT_ACK, seen);  // SCL high since tHIGH >= tSU;STA, tSU;STO
+    sda_ctl = !rstart;
+    n_conds++;
+    if (rstart) begin
+      #(T_HD_STA + jitter());
+    end else begin
+      busy = 0;
+      #(T_BUF + jitter());
+    end
+  endtask
+
   // Byte from the target, then the controller's ACK (1) or NACK (0).
   task automatic recv_byte(output logic [7:0] b, input bit ack, input bit first_of_word);
     /*verilator no_inline_task*/
@@ -300,19 +324,23 @@ module tb_i2c_ctrl (
   endtask
 
   // [addr W][ptr hi][ptr lo][data bytes], then STOP, or a repeated START when rstart (the caller
-  // continues with read_txn(n, 1)). acks: ACK of each data byte.
+  // continues with read_txn(n, 1)). acks: ACK of each data byte. cut_bits >= 0: the last byte is
+  // cut after that many bits (cut_byte), no ACK of it.
   task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart,
-                           output bit acks[$]);
+                           output bit acks[$], input int cut_bits = -1);
     /*verilator no_inline_task*/
     bit ack;
+    int n_whole;
     acks = {};
+    n_whole = (cut_bits >= 0) ? data.size() - 1 : data.size();
     address_ptr(ptr);
-    for (int i = 0; i < data.size(); i++) begin
+    for (int i = 0; i < n_whole; i++) begin
       cur_word_ptr = (ptr + 4 * (i / 4)) & 32'hFFFF;
       send_byte(data[i], ack, i % 4 == 3);
       acks.push_back(ack);
     end
-    if (rstart) rstart_cond();
+    if (cut_bits >= 0) cut_byte(data[n_whole], cut_bits, rstart);
+    else if (rstart) rstart_cond();
     else stop_cond();
   endtask
 
