@@ -308,8 +308,9 @@ module trl_i2c_checker
   logic    [              7:0] experr_code_q;
   logic    [REG_ADDR_BITS-1:0] experr_addr_q;
   logic    [              7:0] experr_age_q;
-  logic                        errmaybe_q;  // transfer broken inside a byte: a report may come
-  logic    [              7:0] errmaybe_age_q;
+  // byte 3 in and the transfer cut before its ACK slot: the word is whole, its request due
+  logic                        wcut_q;
+  logic    [              7:0] wcut_age_q;
 
   logic                        data_rise;
   logic                        ack_rise;
@@ -317,7 +318,6 @@ module trl_i2c_checker
   logic    [              7:0] byte_v;
   logic                        ours_addr;
   logic                        in_ours;
-  logic                        clean_end;
   logic                        xfer_end;
   logic                        trip_seen;
   logic                        wdog_due;
@@ -330,6 +330,7 @@ module trl_i2c_checker
   logic                        rd_bit_rise;
   logic                        req_in_wwin;
   logic                        req_in_rwin;
+  logic                        req_in_wcut;
   logic                        req_stray;
   logic                        rsp_here;
   logic                        partial_now;
@@ -341,8 +342,6 @@ module trl_i2c_checker
   assign byte_v = {shift_q[6:0], sda};
   assign ours_addr = byte_v[7:1] == i2c_addr_i && byte_v[7:1] != 7'd0;  // no general call
   assign in_ours = st_q inside {ST_WR, ST_RD, ST_RD_END};
-  // STOP and repeated START follow one clock whose "bit" is the condition's setup
-  assign clean_end = bit_q <= 4'd1;
   assign xfer_end = (start_c || stop_c) && st_q != ST_IDLE;
   assign trip_seen = v.err_valid && v.wdog_trip;
   assign trip_ok = st_q inside {ST_ADDR, ST_WR, ST_RD, ST_RD_END} &&
@@ -356,9 +355,12 @@ module trl_i2c_checker
   assign rd_bit_rise = data_rise && st_q == ST_RD && rd_known_now;
   assign req_in_wwin = v.req_valid && wwin_q;
   assign req_in_rwin = v.req_valid && !wwin_q && rwin_q;
-  assign req_stray = v.req_valid && !wwin_q && !rwin_q;
+  assign req_in_wcut = v.req_valid && !wwin_q && !rwin_q && wcut_q;
+  assign req_stray = v.req_valid && !wwin_q && !rwin_q && !wcut_q;
   assign rsp_here = v.rsp_valid && pend_q;
-  assign partial_now = xfer_end && clean_end && st_q == ST_WR && ws_q == WS_DATA && pos_q != 2'd0;
+  // Slow control: a byte counts once its 8 bits are in (pos_q has it, byte 3 opens wwin_q), the
+  // bits of a cut byte are dropped; the condition's own clock is such a bit
+  assign partial_now = xfer_end && st_q == ST_WR && ws_q == WS_DATA && !wwin_q && pos_q != 2'd0;
   assign partial_code = start_c ? ERR_PARTIAL_RSTART : ERR_PARTIAL_STOP;
 
   always_ff @(posedge clk_i) begin
@@ -403,8 +405,8 @@ module trl_i2c_checker
       experr_code_q <= '0;
       experr_addr_q <= '0;
       experr_age_q <= '0;
-      errmaybe_q <= 1'b0;
-      errmaybe_age_q <= '0;
+      wcut_q <= 1'b0;
+      wcut_age_q <= '0;
     end else begin
       // ---- register bus: the response of the outstanding request, then a new request
       if (rsp_here) begin
@@ -437,9 +439,8 @@ module trl_i2c_checker
       if (experr_q) experr_age_q <= experr_age_q + 1'b1;
       if (experr_q && (experr_age_q == 8'(ERR_WAIT) || (v.err_valid && !v.wdog_trip)))
         experr_q <= 1'b0;
-      if (errmaybe_q) errmaybe_age_q <= errmaybe_age_q + 1'b1;
-      if (errmaybe_q && (errmaybe_age_q == 8'(ERR_WAIT) || (v.err_valid && !v.wdog_trip)))
-        errmaybe_q <= 1'b0;
+      if (wcut_q) wcut_age_q <= wcut_age_q + 1'b1;
+      if (wcut_q && (wcut_age_q == 8'(ERR_WAIT) || req_in_wcut)) wcut_q <= 1'b0;
       if (release_q != '0) release_q <= release_q - 1'b1;
 
       // ---- watchdog model
@@ -464,12 +465,15 @@ module trl_i2c_checker
           experr_addr_q <= ptr_q;
           experr_age_q <= '0;
         end
-        if (xfer_end && !clean_end && st_q == ST_WR && ws_q == WS_DATA) begin
-          errmaybe_q <= 1'b1;  // the specification counts whole bytes only
-          errmaybe_age_q <= '0;
-          if (wwin_q) ptr_known_q <= 1'b0;  // byte 3 without its ACK clock
+        if (xfer_end && st_q == ST_WR && wwin_q) begin
+          ptr_q <= ptr_q + REG_ADDR_BITS'(WORD_BYTES);  // the word is whole: the pointer moves on
+          pos_q <= '0;
+          if (wwin_n_q == 2'd0) begin
+            wcut_q <= 1'b1;
+            wcut_age_q <= '0;
+          end
         end
-        if (xfer_end && !clean_end && st_q == ST_RD && bit_q == 4'(ACK_BIT) && pos_q == 2'd3)
+        if (xfer_end && st_q == ST_RD && bit_q == 4'(ACK_BIT) && pos_q == 2'd3)
           ptr_known_q <= 1'b0;
         st_q <= start_c ? ST_ADDR : ST_IDLE;
         ack_q <= AK_NONE;
@@ -732,11 +736,34 @@ module trl_i2c_checker
         experr_code_q == ERR_PARTIAL_RSTART ? "repeated START" : "STOP"
     );
 
+  // a cut inside byte 0 (or after a whole word) records nothing
   a_err_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v.err_valid && !v.wdog_trip |-> experr_q || (errmaybe_q && v.err_code inside {
-      ERR_PARTIAL_STOP, ERR_PARTIAL_RSTART}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v.err_valid && !v.wdog_trip |-> experr_q)
   else $error("error report %02h at %04h with no partial word", v.err_code, v.err_addr);
+
+  // byte 3 in, cut before its ACK slot: the word is whole, so it is written
+  a_cut_word_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_in_wcut |-> v.req_write && v.req_addr == wwin_addr_q && v.req_wdata == wwin_data_q)
+  else
+    $error(
+        "byte 3 of the word at %04h data %08h in, cut before its ACK slot: request %s %04h %08h",
+        wwin_addr_q,
+        wwin_data_q,
+        v.req_write ? "write" : "read",
+        v.req_addr,
+        v.req_wdata
+    );
+
+  a_cut_word_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wcut_q |-> wcut_age_q != 8'(ERR_WAIT))
+  else
+    $error(
+        "byte 3 of the word at %04h data %08h in, cut before its ACK slot: no write request within %0d cycles",
+        wwin_addr_q,
+        wwin_data_q,
+        ERR_WAIT
+    );
 
   c_partial_stop :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -744,8 +771,13 @@ module trl_i2c_checker
   c_partial_rstart :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       experr_q && v.err_valid && v.err_code == ERR_PARTIAL_RSTART);
-  c_broken_byte :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) errmaybe_q && errmaybe_age_q == '0);
+  c_cut_bits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) partial_now && bit_q > 4'd1);
+  c_cut_byte0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      xfer_end && st_q == ST_WR && ws_q == WS_DATA && !wwin_q && pos_q == 2'd0 && bit_q > 4'd1);
+  c_cut_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) xfer_end && st_q == ST_WR && wwin_q);
 
   // ================================================================ reads
   a_rd_req_match :
