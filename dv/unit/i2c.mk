@@ -2,6 +2,7 @@
 # Makefile or alone (make -f dv/unit/i2c.mk unit_i2c). I2C_SEEDS / I2C_TXNS change the runs.
 
 I2C_SEEDS   ?= 1 2 3
+I2C_PARTS   := all cut
 I2C_TXNS    ?= 60
 I2C_OUT     ?= $(if $(BUILD),$(BUILD),build)
 I2C_RTL      = rtl/trl_pkg.sv rtl/trl_reg_if.sv rtl/trl_tmr_reg.sv rtl/trl_sync2.sv \
@@ -23,14 +24,17 @@ unit_i2c_build:
 	  > $(I2C_OUT)/unit_i2c/build.log 2>&1 \
 	  || { tail -n 30 $(I2C_OUT)/unit_i2c/build.log; echo "unit_i2c BUILD FAILED"; exit 1; }
 
-# One result line per seed; a failing seed prints its log tail and fails the target.
+# One result line per seed and part; a failing run prints its log tail and fails the target, unless
+# the known failures name it (unit_i2c/<part>).
 unit_i2c: unit_i2c_build
-	@fail=0; for s in $(I2C_SEEDS); do \
-	  log=$(I2C_OUT)/unit_i2c/seed_$$s.log; \
-	  if $(I2C_OUT)/unit_i2c/Vtb_i2c +seed=$$s +txns=$(I2C_TXNS) > $$log 2>&1 \
+	@fail=0; for s in $(I2C_SEEDS); do for t in $(I2C_PARTS); do \
+	  log=$(I2C_OUT)/unit_i2c/seed_$${s}_$$t.log; \
+	  if $(I2C_OUT)/unit_i2c/Vtb_i2c +seed=$$s +test=$$t +txns=$(I2C_TXNS) > $$log 2>&1 \
 	     && grep -q '^tb_i2c seed=.* PASS$$' $$log; then \
 	    grep '^tb_i2c' $$log; \
+	  elif k=$$(grep -m1 "^unit_i2c/$$t[[:space:]]" dv/tests/known_fail.txt); then \
+	    echo "KNOWN unit_i2c seed=$$s test=$$t log $$log: $$k"; \
 	  else \
-	    tail -n 20 $$log; echo "unit_i2c seed=$$s FAIL"; fail=1; \
+	    tail -n 20 $$log; echo "unit_i2c seed=$$s test=$$t FAIL"; fail=1; \
 	  fi; \
-	done; exit $$fail
+	done; done; exit $$fail

@@ -1,6 +1,6 @@
 // trl_i2c_target unit bench: the shared Fast-mode Plus controller (tb_i2c_ctrl) and a register-bus
 // responder that refuses some addresses; expected values from the bench's own bookkeeping.
-// Plusargs: +seed=<n> (1), +test=<name> (all), +spike_pct=<0..100> (30), +txns=<n> (60).
+// +seed=<n> (1), +test=<name> (all: every part but cut), +spike_pct=<0..100> (30), +txns=<n> (60).
 module tb_i2c;
   import trl_pkg::*;
 
@@ -80,6 +80,7 @@ module tb_i2c;
   int n_words_refused = 0;
   int n_words_read = 0;
   int n_partial = 0;
+  int n_cuts = 0;  // test_cut cases
   int n_ignored = 0;
   int n_upsets = 0;
   int n_mismatch = 0;
@@ -287,17 +288,34 @@ module tb_i2c;
 
   // [addr W][ptr hi][ptr lo][data bytes]; ends with STOP, or with a repeated START when rstart
   // (the caller continues with the address byte). upset_word: flip a held byte of that word.
+  // cut_bits >= 0: the last data byte is cut after that many bits (u_ctrl.cut_byte).
   task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart = 0,
-                           input int upset_word = -1);
+                           input int upset_word = -1, input int cut_bits = -1);
     /*verilator no_inline_task*/
     bit ack;
     logic [31:0] word;
     int code;
+    int n_whole;
+    logic [7:0] cut_b;
+    n_whole = (cut_bits >= 0 && cut_bits < 8) ? data.size() - 1 : data.size();
+    if (cut_bits >= 0) cut_b = {data[data.size()-1][7:1], rstart};  // bit 0 carries the condition
     u_ctrl.address_ptr(ptr);
     bfm_ptr = ptr & 16'hFFFF;
-    for (int i = 0; i < data.size(); i++) begin
-      word[8*(i%4)+:8] = data[i];
-      if (i % 4 != 3) begin
+    for (int i = 0; i < n_whole; i++) begin
+      word[8*(i%4)+:8] = (cut_bits == 8 && i == n_whole - 1) ? cut_b : data[i];
+      if (cut_bits == 8 && i == n_whole - 1) begin
+        // a byte counts once its 8 bits are in: byte 3 sends the word, no ACK slot follows
+        if (i % 4 == 3) begin
+          exp_req_q.push_back('{1'b1, bfm_ptr, word});
+          if (write_code(bfm_ptr) == 0) begin
+            exp_mem[bfm_ptr] = word;
+            n_words_written++;
+          end else begin
+            n_words_refused++;
+          end
+          bfm_ptr = (bfm_ptr + 4) & 16'hFFFF;
+        end
+      end else if (i % 4 != 3) begin
         u_ctrl.send_byte(data[i], ack);
         if (!ack) fail($sformatf("byte %0d of the word at %04h not ACKed", i % 4, bfm_ptr));
         // datapath upset test: flip a held byte after byte 1 of the chosen word
@@ -328,12 +346,13 @@ module tb_i2c;
         bfm_ptr = (bfm_ptr + 4) & 16'hFFFF;
       end
     end
-    if (data.size() % 4 != 0) begin
+    if (n_whole % 4 != 0) begin
       exp_err_q.push_back('{rstart ? int'(ERR_PARTIAL_RSTART) : int'(ERR_PARTIAL_STOP), bfm_ptr,
                           1'b0});
       n_partial++;
     end
-    if (rstart) u_ctrl.rstart_cond();
+    if (cut_bits > 0) u_ctrl.cut_byte(cut_b, cut_bits, rstart);
+    else if (rstart) u_ctrl.rstart_cond();
     else u_ctrl.stop_cond();
   endtask
 
@@ -664,6 +683,35 @@ module tb_i2c;
     end
   endtask
 
+  // Write words cut by STOP and by repeated START after k bits of byte i, k = 0, 1, 4, 7, 8
+  // (Slow control: a byte counts once its 8 bits are in, the bits of a cut byte are dropped).
+  // k = 8 cuts in bit 0 before the ACK slot, so byte 3 makes the word whole; k = 0 is the
+  // condition's own clock after byte i - 1. Half the cases have a whole word ahead. Then a read
+  // from the pointer the cut left, and a whole word at the cut word, read back.
+  task automatic test_cut();
+    /*verilator no_inline_task*/
+    int cut_bits[5] = '{0, 1, 4, 7, 8};
+    logic [7:0] data[$];
+    int cut_ptr;
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < 4; i++) begin
+        foreach (cut_bits[j]) begin
+          random_data(data, 4 * rnd(2) + i + 1);
+          write_txn(4 * rnd(60), data, c == 1, -1, cut_bits[j]);
+          cut_ptr = bfm_ptr;
+          read_txn(4, c == 1);
+          random_data(data, 4);
+          write_txn(cut_ptr, data);
+          point_rstart(cut_ptr);
+          read_txn(4, 1);
+          settle($sformatf("%s after %0d bits of byte %0d", (c == 1) ? "repeated START" : "STOP",
+                           cut_bits[j], i));
+          n_cuts++;
+        end
+      end
+    end
+  endtask
+
   task automatic test_random();
     /*verilator no_inline_task*/
     logic [7:0] data[$];
@@ -722,6 +770,7 @@ module tb_i2c;
     if (test_name == "all" || test_name == "upset") test_upset();
     if (test_name == "all" || test_name == "watchdog") test_watchdog();
     if (test_name == "all" || test_name == "broken") test_broken();
+    if (test_name == "cut") test_cut();  // a run of its own (dv/unit/i2c.mk)
 
     // the responder's store equals the BFM's expectation
     foreach (exp_mem[a]) begin
@@ -745,8 +794,8 @@ module tb_i2c;
     $display("tb_i2c timing (ns, min/max over n): %s; watchdog %0d..%0d cycles",
              u_ctrl.timing_report(), wdog_latency_min, wdog_latency_max);
     $display(
-        "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d ignored=%0d requests=%0d spikes=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
-        seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial,
+        "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d cuts=%0d ignored=%0d requests=%0d spikes=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
+        seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial, n_cuts,
         n_ignored, n_reqs, u_ctrl.n_spikes, n_upsets, n_mismatch, u_ctrl.n_scl_edges, errors,
         (errors == 0) ? "PASS" : "FAIL");
     if (errors != 0) $fatal(1, "tb_i2c: %0d errors", errors);
