@@ -528,6 +528,95 @@ task automatic test_i2c_cover();
   reg_write(REG_ERR_STATUS, 32'h1 << ERRS_VOTER, 0);
 endtask
 
+// ---------------------------------------------------------------- writes cut inside a byte
+// Slow control: a byte counts once its 8 bits are in, the bits of a cut byte are dropped. Words
+// cut by STOP and by repeated START after k = 0, 1, 4, 7, 8 bits of byte i = 0..3 (k = 8 in the
+// SCL-high time of bit 0, before the ACK slot; k = 0 the condition's own clock after byte i - 1),
+// half of them behind a whole word. Then a one-byte read from the pointer the cut left (in a new
+// transfer after STOP, after the repeated START), ERR_CODE and ERR_STATUS.I2C, the cut word read
+// back, and a whole word written there through the pins. Against the model, codes and addresses
+// also against the specification; set-up and read-backs by backdoor.
+task automatic test_i2c_cut();
+  /*verilator no_inline_task*/
+  int cut_bits[5] = '{0, 1, 4, 7, 8};
+  int unsigned old_v;
+  int unsigned v;
+  int unsigned wr_data;
+  int unsigned exp_code;
+  int ptr;
+  int cut_ptr;
+  int at_ptr;  // the pointer the specification leaves
+  int counted;
+  int n_cases;
+  bit rstart;
+  string what;
+  logic [7:0] rd_bytes[$];
+  reg_op ops[$];
+  reg_op rd;
+  reg_path = PATH_BACKDOOR;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  set_fc_rates(0.0, 0.05, 0.0, 0.0);
+  fc_p_link_reset = 0.0;
+  set_state('0, '0);
+  n_cases = 0;
+  for (int c = 0; c < 2; c++) begin
+    rstart = c == 1;
+    for (int i = 0; i < 4; i++) begin
+      foreach (cut_bits[j]) begin
+        what = $sformatf("i2c_cut %s after %0d bits of byte %0d", rstart ? "repeated START" : "STOP",
+                         cut_bits[j], i);
+        ptr = REG_TEST_PATTERN + 4 * lcg_range(rng, 0, TEST_PATTERN_REGS - 3);
+        ops = {};
+        if (lcg_range(rng, 0, 1) == 1) ops.push_back(i2c_op(1, ptr, lcg_next(rng), 0));
+        cut_ptr = ptr + 4 * ops.size();
+        reg_write(cut_ptr, lcg_next(rng), 0);
+        reg_write(cut_ptr + 4, lcg_next(rng), 0);
+        run_xings(1);  // the read from the crossing after the write's commit
+        reg_read(cut_ptr, old_v, 0);
+        i2c_raw_begin();
+        i2c_write_cut(ptr, ops, i, cut_bits[j], rstart, counted);
+        at_ptr = (counted == 4) ? cut_ptr + 4 : cut_ptr;
+        // [R] and one byte: the word's read request shows the pointer (the bus monitor)
+        rd = i2c_op(0, at_ptr, 0, 0);
+        i2c_expect_q.push_back(rd);
+        u_i2c_ctrl.read_txn(1, rstart, rd_bytes);
+        i2c_raw_end();
+        if (rd.req_seen && rd_bytes[0] != rd.rsp_rdata[7:0])
+          fail($sformatf("%s: byte 0 of the read at %04h %02h on the pins, %02h on the bus", what,
+                         at_ptr, rd_bytes[0], rd.rsp_rdata[7:0]));
+        run_xings(2);  // status registers: events of earlier crossings
+        exp_code = (counted >= 1 && counted <= 3) ?
+            {16'(cut_ptr), 8'h00, 8'(rstart ? ERR_PARTIAL_RSTART : ERR_PARTIAL_STOP)} : 0;
+        reg_read(REG_ERR_CODE, v, 0);
+        if (v != exp_code) fail($sformatf("%s: ERR_CODE %08h, expected %08h", what, v, exp_code));
+        reg_read(REG_ERR_STATUS, v, 0);
+        if (v[ERRS_I2C] != (exp_code != 0))
+          fail($sformatf("%s: ERR_STATUS %02h, I2C expected %0d", what, v, exp_code != 0));
+        reg_read(cut_ptr, v, 0);
+        if (counted < 4 && v != old_v)
+          fail($sformatf("%s: word %04h reads %08h, was %08h", what, cut_ptr, v, old_v));
+        if (exp_code != 0) begin
+          reg_write(REG_ERR_CODE, 0, 0);
+          reg_write(REG_ERR_STATUS, 32'h1 << ERRS_I2C, 0);
+        end
+        // the next whole word is written
+        wr_data = lcg_next(rng) & 32'h07FF_FFFF;  // TEST_PATTERN [26:0]
+        i2c_raw_begin();
+        i2c_write_words(cut_ptr, {i2c_op(1, cut_ptr, wr_data, 0)});
+        i2c_raw_end();
+        run_xings(1);
+        reg_read(cut_ptr, v, 0);
+        if (v != wr_data)
+          fail($sformatf("%s: word %04h reads %08h after a whole word %08h", what, cut_ptr, v, wr_data));
+        $display("FIGURE %s: %0d bytes counted, ERR_CODE %08h, pointer at %04h", what, counted,
+                 exp_code, at_ptr);
+        n_cases++;
+      end
+    end
+  end
+  $display("FIGURE i2c_cut: %0d cut words", n_cases);
+endtask
+
 // The target's watchdog with SCL held high in the ACK slot of byte 1 of a word (the target pulls
 // SDA): after 2^20 cycles SDA released while SCL is high, I2C_TIMEOUT with the word's address,
 // WDOG_TRIP_CNT, WDOG_LAST 5; the word not written, the next transfer works.
@@ -591,7 +680,7 @@ endtask
 function automatic bit i2c_test_known(input string name);
   return name == "i2c_regs" || name == "i2c_partial" || name == "i2c_spikes" ||
       name == "i2c_config" || name == "i2c_ops" || name == "i2c_ops_clear" || name == "i2c_wdog" ||
-      name == "i2c_cover" || name == "i2c_wdog_high";
+      name == "i2c_cover" || name == "i2c_wdog_high" || name == "i2c_cut";
 endfunction
 
 task automatic run_i2c_test(input string name);
@@ -608,6 +697,7 @@ task automatic run_i2c_test(input string name);
     "i2c_wdog": test_i2c_wdog();
     "i2c_cover": test_i2c_cover();
     "i2c_wdog_high": test_i2c_wdog_high();
+    "i2c_cut": test_i2c_cut();
     default: ;
   endcase
   finish_test();
