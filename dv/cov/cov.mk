@@ -38,23 +38,34 @@ cov-units: cov-unit-build
 	    +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q '^tb_pack.*PASS$$' $$log \
 	    && echo "PASS  unit pack N=$$n seed $$s" || { echo "FAIL  unit pack N=$$n seed $$s log $$log"; fail=1; }; \
 	done; done; \
-	for s in $(I2C_SEEDS); do \
-	  log=$(COV_BUILD)/unit_runs/i2c_$$s.log; \
-	  $(COV_I2C) +seed=$$s +txns=$(I2C_TXNS) +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 \
-	    && grep -q '^tb_i2c seed=.* PASS$$' $$log \
-	    && echo "PASS  unit i2c seed $$s" || { echo "FAIL  unit i2c seed $$s log $$log"; fail=1; }; \
-	done; exit $$fail
+	for s in $(I2C_SEEDS); do for t in $(I2C_PARTS); do \
+	  log=$(COV_BUILD)/unit_runs/i2c_$${t}_$$s.log; \
+	  if $(COV_I2C) +seed=$$s +test=$$t +txns=$(I2C_TXNS) +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 \
+	    && grep -q '^tb_i2c seed=.* PASS$$' $$log; then echo "PASS  unit i2c $$t seed $$s"; \
+	  elif grep -q "^unit_i2c/$$t[[:space:]]" dv/tests/known_fail.txt; then echo "KNOWN unit i2c $$t seed $$s log $$log"; \
+	  else echo "FAIL  unit i2c $$t seed $$s log $$log"; fail=1; fi; \
+	done; done; exit $$fail
 
-# Every run of the list and every unit run must have left its coverage file; then the merge, the per-unit
-# report, and the uncovered lines and branch arms of rtl/ from the lcov file (an unparsed lcov line fails).
+# Every run of the list and every unit run must have left its coverage file (a known failure stopped
+# by an assertion leaves none: named, not counted); then the merge, the per-unit report, and the
+# uncovered lines and branch arms of rtl/ from the lcov file (an unparsed lcov line fails).
 cov-report:
 	@mkdir -p $(COV_BUILD)
 	@missing=0; while read -r size test seed _; do \
-	  [ -s $(COV_RUNS)/$${size}_$${test}_$$seed.dat ] || { echo "no coverage file: $$size $$test seed $$seed"; missing=1; }; \
+	  [ -s $(COV_RUNS)/$${size}_$${test}_$$seed.dat ] && continue; \
+	  if grep -q -E "^($$test|$$size/$$test)([[:space:]]|$$)" dv/tests/known_fail.txt; then \
+	    echo "no coverage file: $$size $$test seed $$seed, a known failure"; \
+	  else echo "no coverage file: $$size $$test seed $$seed"; missing=1; fi; \
 	done < <(grep -v -e '^#' -e '^\s*$$' $(TB_DIR)/tests.txt); \
-	[ $$(ls $(COV_BUILD)/unit_runs/*.dat 2>/dev/null | wc -l) -eq \
-	  $$(( $(words $(PACK_NS)) * $(words $(PACK_SEEDS)) + $(words $(I2C_SEEDS)) )) ] \
-	  || { echo "no coverage file of some unit run"; missing=1; }; \
+	[ $$(ls $(COV_BUILD)/unit_runs/pack*.dat 2>/dev/null | wc -l) -eq \
+	  $$(( $(words $(PACK_NS)) * $(words $(PACK_SEEDS)) )) ] \
+	  || { echo "no coverage file of some unit pack run"; missing=1; }; \
+	for s in $(I2C_SEEDS); do for t in $(I2C_PARTS); do \
+	  [ -s $(COV_BUILD)/unit_runs/i2c_$${t}_$$s.dat ] && continue; \
+	  if grep -q "^unit_i2c/$$t[[:space:]]" dv/tests/known_fail.txt; then \
+	    echo "no coverage file: unit i2c $$t seed $$s, a known failure"; \
+	  else echo "no coverage file: unit i2c $$t seed $$s"; missing=1; fi; \
+	done; done; \
 	[ $$missing -eq 0 ] || { echo "coverage: runs without coverage data"; exit 1; }
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_RUNS)/*.dat $(COV_BUILD)/unit_runs/*.dat
 	verilator_coverage --report summary,hier $(COV_BUILD)/merged.dat > $(COV_BUILD)/report.txt

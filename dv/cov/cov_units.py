@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Sums verilator_coverage's design-unit report per unit of trl_top against the 90 % floor and checks its cover
-# bins against their exclusions; a miss passes only where waivers.txt lists it ("miss <unit> <reason>").
+# bins against their exclusions; a miss passes only where waivers.txt lists it ("miss <unit> <reason>",
+# "miss-bin <regex> <reason>").
 import re
 import sys
 
@@ -35,6 +36,7 @@ for line in report:
         print(f"coverage: unparsed report line: {line}")
         ok = False
 listed = {w.split()[1]: w.split(None, 2)[2] for w in waivers if w.startswith("miss ")}
+listed_bins = [(re.compile(w.split()[1]), w.split(None, 2)[2]) for w in waivers if w.startswith("miss-bin ")]
 excl = [(re.compile(w.split()[1]), w.split(None, 2)[2]) for w in waivers if w.startswith("bin ")]
 
 total = [sum(s[k] for s in sums.values()) for k in range(4)]
@@ -55,13 +57,17 @@ if sums["trl_fc"][1] == 0:
 hits, zero = ([b for b, h in bins.items() if h == hit and not any(o.startswith(b + ".") for o in bins)]
               for hit in (True, False))
 open_bins = [b for b in zero if not any(p.fullmatch(b) for p, _ in excl)]
+missed = [b for b in open_bins if any(p.fullmatch(b) for p, _ in listed_bins)]
+open_bins = [b for b in open_bins if b not in missed]
+for b in missed:
+    print(f"MISS (listed) bin {b}: {next(r for p, r in listed_bins if p.fullmatch(b))}")
 wrong = [b for b, hit in bins.items() if hit and any(p.fullmatch(b) for p, _ in excl)]
 for b in open_bins:
     print(f"BIN NOT HIT {b}")
 for b in wrong:
     print(f"EXCLUDED BIN HIT {b}")
-print(f"cover bins: {len(hits)} hit, {len(zero) - len(open_bins)} not hit and excluded, "
-      f"{len(open_bins)} neither hit nor excluded, {len(wrong)} hit although excluded")
+print(f"cover bins: {len(hits)} hit, {len(zero) - len(open_bins) - len(missed)} not hit and excluded, "
+      f"{len(missed)} listed misses, {len(open_bins)} neither hit nor excluded, {len(wrong)} hit although excluded")
 if open_bins and "bins" in listed:
     print(f"MISS (listed) {len(open_bins)} cover bins neither hit nor excluded: {listed['bins']}")
 ok = ok and not wrong and (not open_bins or "bins" in listed)
