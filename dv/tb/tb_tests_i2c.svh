@@ -595,10 +595,8 @@ task automatic test_i2c_cut();
         reg_read(cut_ptr, v, 0);
         if (counted < 4 && v != old_v)
           fail($sformatf("%s: word %04h reads %08h, was %08h", what, cut_ptr, v, old_v));
-        if (exp_code != 0) begin
-          reg_write(REG_ERR_CODE, 0, 0);
-          reg_write(REG_ERR_STATUS, 32'h1 << ERRS_I2C, 0);
-        end
+        reg_write(REG_ERR_CODE, 0, 0);  // also after a wrong report, so the next case starts clean
+        reg_write(REG_ERR_STATUS, 32'h1 << ERRS_I2C, 0);
         // the next whole word is written
         wr_data = lcg_next(rng) & 32'h07FF_FFFF;  // TEST_PATTERN [26:0]
         i2c_raw_begin();
