@@ -743,9 +743,10 @@ controller cannot fake START or STOP. No clock stretching.
   [pointer lo] a repeated START with R reads from that pointer.
 * A transfer ending inside a word leaves the pointer at that word: 1..3 bytes of a write at STOP
   record PARTIAL_STOP, at a repeated START PARTIAL_RSTART, with the word's address, and nothing
-  is written. A byte counts once its 8 bits are in (before its ACK slot): bits of a byte cut by
-  STOP or START are dropped, so a cut inside byte 0 records nothing. An unaligned pointer
-  addresses reserved words.
+  is written. A byte counts once its ACK slot opens (the SCL fall that ends its bit 0; for byte 3
+  the word is then sent): a byte cut by STOP or START before that is dropped, so a cut inside
+  byte 0 records nothing and one inside byte 3, its 8 bits in or not, is a partial word. An
+  unaligned pointer addresses reserved words.
 * Timing at the pins: a write's register-bus request follows by 25..26 cycles the SCL fall that
   ends bit 0 of byte 3 (the start of its ACK slot); a read's, the SCL fall that ends the ACK
   slot before the word's byte 0. The answer drives SDA 2 cycles after ``rsp_valid``. A word is
