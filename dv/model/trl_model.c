@@ -33,6 +33,7 @@
 #define ID_VALUE 0x54524C31u
 #define CODEWORD_MASK ((1ULL << 39) - 1)
 #define CYCLES_PER_XING 10
+#define OFFPHASE_RUN 4  /* off-phase strobes in a row on one phase that restart the block */
 
 /* Ring depth for arrivals, strobes and results; the model stays RING_LAG crossings behind the
  * newest crossing seen so late calls still find their slot. */
@@ -946,6 +947,11 @@ typedef struct {
   int now_t;   /* newest cycle given */
 
   fc_slot_t fc[RING];
+  int run_phase;      /* off-phase strobe run (Fast commands): its phase and length */
+  int run_len;
+  int last_strobe_t;  /* cycle of the newest strobe, for the run's order */
+  int trip_t;         /* cycle the phase counter shows 15 after a run of four, -1 none */
+  int upset_shift;    /* block phase minus the sender's after a two-copy upset in 0..9 */
   arrival_t arrival[MAX_MODULES][RING];
 
   mstate_ev_t *mstate[MAX_MODULES];
@@ -1089,11 +1095,29 @@ void trl_model_reset(int num_modules) {
   model.finalized = -1;
   model.train_force_from = -1;
   model.err_code_t = -1000;
+  model.last_strobe_t = -1000;
+  model.trip_t = -1;
   store_reset();
 }
 
 static void ensure_ready(void) {
   if (!model.ready) trl_model_reset(12);
+}
+
+/* A run of four off-phase strobes restarts the block on its trip cycle, which comes two cycles
+ * after the fourth strobe: applied by the first call given for that cycle or later. */
+static void restart_at(int k, int phase, int forced);
+
+static void trip_now(void) {
+  int t = model.trip_t;
+  model.trip_t = -1;
+  restart_at(t / CYCLES_PER_XING, t % CYCLES_PER_XING, 0);
+}
+
+static void trip_check(int xing, int phase) {
+  if (model.trip_t >= 0 && xing >= 0 && CYCLES_PER_XING * ix(xing) + phase >= model.trip_t) {
+    trip_now();
+  }
 }
 
 static unsigned sat_add(unsigned count, unsigned inc) {
@@ -1110,6 +1134,7 @@ static void warn_late(const char *what, int xing) {
 
 void trl_model_module_state(int xing, int module, int quarantined, int sel_staging) {
   ensure_ready();
+  trip_check(xing, 0);
   if (module < 0 || module >= model.build.modules) return;
   xing = ix(xing);
   warn_late("module state", xing);
@@ -1131,6 +1156,7 @@ void trl_model_module_state(int xing, int module, int quarantined, int sel_stagi
 
 void trl_model_commit_target(int xing, int module) {
   ensure_ready();
+  trip_check(xing, 0);
   xing = ix(xing);
   warn_late("commit target", xing);
   if (xing <= model.st.steps_done) xing = model.st.steps_done + 1;
@@ -1150,6 +1176,7 @@ static void voter_mismatch(int t);
 
 void trl_model_commit_force(int xing, int phase, int state) {
   ensure_ready();
+  trip_check(xing, phase);
   if (!model.locked) return;  /* no steps before the lock */
   store_t *st = &model.st;
   int t = 10 * ix(xing) + phase;
@@ -1175,6 +1202,7 @@ void trl_model_commit_force(int xing, int phase, int state) {
 
 void trl_model_train_force(int xing, int phase, int left) {
   ensure_ready();
+  trip_check(xing, phase);
   if (!model.locked || xing < 0) return;
   if (phase < 2) {
     fprintf(stderr, "trl_model: training counter forced on phase %d, taken from crossing %d\n", phase,
@@ -1194,6 +1222,7 @@ void trl_model_train_force(int xing, int phase, int left) {
 
 void trl_model_voter_mismatch(int xing, int phase) {
   ensure_ready();
+  trip_check(xing, phase);
   if (!model.locked || xing < 0) return;
   int t = 10 * ix(xing) + phase;
   store_to(t - 1, 1);
@@ -1301,6 +1330,7 @@ static void add_deposit(int t, int bank, int word, unsigned long long mask, cons
 
 void trl_model_bank_load_at(int xing, int phase, int bank, const unsigned int *data) {
   ensure_ready();
+  trip_check(xing, phase);
   if (bank < 0 || bank > model.build.modules) return;
   if (model.locked) xing = ix(xing);
   if (model.locked) warn_late("bank load", xing);
@@ -1315,12 +1345,14 @@ void trl_model_bank_load(int bank, const unsigned int *data) {
 
 void trl_model_bank_flip_at(int xing, int phase, int bank, int word, unsigned long long mask39) {
   ensure_ready();
+  trip_check(xing, phase);
   if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
   add_deposit(10 * ix(xing) + phase, bank, word, mask39, NULL, 0);
 }
 
 void trl_model_bank_flip(int xing, int bank, int word, unsigned long long mask39) {
   ensure_ready();
+  trip_check(xing, 0);
   if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
   add_deposit(10 * ix(xing), bank, word, mask39, NULL, 1);
 }
@@ -2294,12 +2326,50 @@ static fc_slot_t *fc_slot(int xing) {
   return f;
 }
 
+/* A strobe the block sees on phase p of cycle t (crossing k): after the lock one off phase 0 is
+ * counted; four in a row on one phase, with no other strobe between, trip the block. */
+static void strobe_seen(int k, int t, int p) {
+  if (t < model.last_strobe_t) {
+    fprintf(stderr, "trl_model: strobe of cycle %d given after one of cycle %d\n", t,
+            model.last_strobe_t);
+  }
+  model.last_strobe_t = t;
+  if (p == 0) {
+    model.run_len = 0;
+    return;
+  }
+  fc_slot(k)->offphase++;
+  if (model.run_len > 0 && model.run_phase == p) {
+    model.run_len++;
+  } else {
+    model.run_phase = p;
+    model.run_len = 1;
+  }
+  if (model.run_len == OFFPHASE_RUN) {
+    model.run_len = 0;
+    model.trip_t = t + 2;  /* the phase counter shows 15 on the second cycle after it */
+  }
+}
+
 void trl_model_fc(int xing, int code) {
   ensure_ready();
   if (xing < 0) return;
+  if (model.trip_t >= 0) {
+    int t = CYCLES_PER_XING * ix(xing);
+    int on_trip = t == model.trip_t;
+    /* at or after the trip cycle, or earlier than the run (the relock's new count) */
+    if (on_trip || t > model.trip_t || t < model.last_strobe_t) trip_now();
+    if (on_trip) return;  /* a strobe on the cycle of the forced value is ignored */
+  }
   xing = ix(xing);
-  model.locked = 1;
   advance_time(xing);
+  if (model.locked && model.upset_shift != 0) {  /* off phase to the upset counter: counted only */
+    strobe_seen(xing, CYCLES_PER_XING * xing, model.upset_shift);
+    return;
+  }
+  if (model.locked) strobe_seen(xing, CYCLES_PER_XING * xing, 0);
+  model.locked = 1;
+  model.last_strobe_t = CYCLES_PER_XING * xing;
   warn_late("fast command", xing);
   if (model.st.steps_done >= xing) {
     fprintf(stderr, "trl_model: fast command of crossing %d after its step\n", xing);
@@ -2307,16 +2377,55 @@ void trl_model_fc(int xing, int code) {
   fc_slot(xing)->code = code & 0xFF;
 }
 
-void trl_model_fc_offphase(int xing) {
+void trl_model_fc_offphase(int xing, int phase) {
   ensure_ready();
-  if (!model.locked || xing < 0) return;
+  if (xing < 0) return;
+  if (phase < 1 || phase >= CYCLES_PER_XING) {
+    fprintf(stderr, "trl_model: off-phase strobe on phase %d ignored\n", phase);
+    return;
+  }
+  if (model.trip_t >= 0) {
+    int t = CYCLES_PER_XING * ix(xing) + phase;
+    if (t >= model.trip_t || t < model.last_strobe_t) trip_now();
+  }
+  if (!model.locked) return;
   xing = ix(xing);
   advance_time(xing);
-  fc_slot(xing)->offphase++;
+  int seen = (phase + model.upset_shift) % CYCLES_PER_XING;
+  if (seen == 0) {
+    fprintf(stderr, "trl_model: strobe on the upset counter's phase 0 not modelled, ignored\n");
+    return;
+  }
+  strobe_seen(xing, CYCLES_PER_XING * xing + phase, seen);
+}
+
+int trl_model_restart_due(int *xing, int *phase) {
+  ensure_ready();
+  if (model.trip_t < 0) return 0;
+  *xing = model.trip_t / CYCLES_PER_XING - model.epoch;
+  *phase = model.trip_t % CYCLES_PER_XING;
+  return 1;
+}
+
+void trl_model_phase_upset(int xing, int phase, int value) {
+  ensure_ready();
+  if (!model.locked || xing < 0 || phase < 1 || phase >= CYCLES_PER_XING || value < 0 ||
+      value >= CYCLES_PER_XING || value == phase) {
+    fprintf(stderr, "trl_model: phase upset to %d on (%d, %d) ignored\n", value, xing, phase);
+    return;
+  }
+  trip_check(xing, phase);
+  int k = ix(xing);
+  int t = CYCLES_PER_XING * k + phase;
+  advance_time(k);
+  store_to(t - 1, 1);
+  voter_mismatch(t);  /* two copies against the third for one cycle */
+  model.upset_shift = (value - phase + CYCLES_PER_XING) % CYCLES_PER_XING;
 }
 
 void trl_model_input(int xing, int module, const int *codes, int valid_mask) {
   ensure_ready();
+  trip_check(xing, 0);
   if (!model.locked || xing < 0 || module < 0 || module >= model.build.modules) return;
   xing = ix(xing);
   advance_time(xing);
@@ -2505,6 +2614,7 @@ static int write_refusal(const reg_t *r, int x, unsigned data, const acc_view_t 
 
 int trl_model_reg_write(int xing, int phase, int addr, unsigned int data) {
   ensure_ready();
+  trip_check(xing, phase);
   int x = bus_crossing(xing);
   int t = bus_cycle(x, phase);
   view_advance(&model.bus, x - 1);
@@ -2553,6 +2663,7 @@ static unsigned err_status_now(int x) {
 
 int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
   ensure_ready();
+  trip_check(xing, phase);
   const build_t *b = &model.build;
   const store_t *st = &model.st;
   int x = bus_crossing(xing);
@@ -2616,6 +2727,7 @@ int trl_model_reg_read(int xing, int phase, int addr, unsigned int *rdata) {
  * a bus refusal in the same cycle comes first (err_code_open). */
 void trl_model_i2c_event(int xing, int phase, int slack, int code, int addr) {
   ensure_ready();
+  trip_check(xing, phase);
   if (!model.locked) {
     fprintf(stderr, "trl_model: I2C event %02x before the lock ignored\n", code);
     return;
@@ -2647,12 +2759,18 @@ void trl_model_i2c_event(int xing, int phase, int slack, int code, int addr) {
  * outside 0..9 on cycle (xing, phase) of the present lock. */
 void trl_model_phase_restart(int xing, int phase) {
   ensure_ready();
+  if (xing >= 0) trip_check(xing, phase);
   if (!model.locked || xing < 0 || phase < 0 || phase >= CYCLES_PER_XING) {
     fprintf(stderr, "trl_model: phase restart on (%d, %d) outside a lock ignored\n", xing, phase);
     return;
   }
+  restart_at(ix(xing), phase, 1);
+}
+
+/* The restart on cycle (k, phase), k the model's own crossing: forced (two copies written, a cycle
+ * of voter mismatch) or by a run of off-phase strobes. */
+static void restart_at(int k, int phase, int forced) {
   store_t *st = &model.st;
-  int k = ix(xing);
   int t = 10 * k + phase;
   advance_time(k);
   if (st->done_t >= t) {
@@ -2673,7 +2791,7 @@ void trl_model_phase_restart(int xing, int phase) {
   note_event(CN_WDOG_TRIP, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
   st->live[CN_WDOG_LAST] = WDOG_ID_PHASE;
   note_event(CN_WDOG_LAST, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
-  voter_mismatch(t);  /* two copies against the third for one cycle */
+  if (forced) voter_mismatch(t);  /* two copies against the third for one cycle */
   /* cut work (Timing, Phase restart): the steps go on (store_freeze); a check pass, copy or
    * clear's rows cut before its last row runs again in crossing 0, nothing of it while unlocked */
   st->redo_check = st->state == CS_CHECKING && !st->forced && t <= 10 * (st->check_step + 2) + 1;
@@ -2701,6 +2819,9 @@ void trl_model_phase_restart(int xing, int phase) {
   model.train_left = 0;
   model.epoch = k + 1;
   model.locked = 0;
+  model.run_len = 0;
+  model.trip_t = -1;
+  model.upset_shift = 0;
 }
 
 int trl_model_alarm(int xing) {

@@ -820,7 +820,7 @@ static void test_registers(void) {
   trl_model_module_state(10, 1, 0, 0);
   for (int k = 0; k < 30; k++) {
     if (k == 3) trl_model_fc(k, 0x12);
-    if (k == 4) trl_model_fc_offphase(k);
+    if (k == 4) trl_model_fc_offphase(k, 5);
     for (int m = 0; m < 4; m++) {
       if (m == 3 && k == 7) continue;  /* no beat at all */
       trl_model_input(k, m, codes, (m == 2 && k == 5) ? 0xFE : 0xFF);
@@ -2202,6 +2202,167 @@ static void test_phase_restart(void) {
   test_phase_restart_ctx();
 }
 
+/* ------------------------------------------------------------------ off-phase strobe runs */
+
+#define A_FC_PHASE_ERR_CNT 0x02C4
+#define ERRS_FC_BIT 0x02u
+#define ERRS_VOTER_BIT 0x08u
+#define ERRS_WDOG_BIT 0x40u
+
+/* On to crossing x with inputs but no phase-0 strobe. */
+static void cx_skip(int x) {
+  while (cx < x) {
+    cx++;
+    cx_drive(cx);
+  }
+}
+
+/* Four in a row on one phase (Fast commands): a phase-0 strobe or one on another phase breaks a
+ * run; crossings with no strobe do not. */
+static void test_offphase_break(void) {
+  int x = -1, p = -1;
+  int due = 0;
+  cx_reset();
+  cx_to(4);
+  for (int k = 5; k <= 7; k++) {  /* three on phase 3, then a phase-0 strobe and three more */
+    cx_skip(k);
+    trl_model_fc_offphase(k, 3);
+  }
+  cx_to(8);
+  for (int k = 8; k <= 10; k++) {
+    cx_skip(k);
+    trl_model_fc_offphase(k, 3);
+    due |= trl_model_restart_due(&x, &p);
+  }
+  cx_skip(11);  /* phase 4 between runs of three on phase 3 */
+  trl_model_fc_offphase(11, 4);
+  for (int k = 12; k <= 14; k++) {
+    cx_skip(k);
+    trl_model_fc_offphase(k, 3);
+  }
+  cx_skip(15);
+  trl_model_fc_offphase(15, 4);
+  for (int k = 16; k <= 23; k++) {  /* alternating 2 and 7, two strobes in crossing 23 */
+    cx_skip(k);
+    trl_model_fc_offphase(k, (k % 2) ? 7 : 2);
+    due |= trl_model_restart_due(&x, &p);
+  }
+  trl_model_fc_offphase(23, 9);
+  due |= trl_model_restart_due(&x, &p);
+  check(!due, "off-phase runs broken by a phase-0 strobe and by other phases: no restart due");
+  cx_to(30);
+  check(rd(30, 2, A_FC_PHASE_ERR_CNT) == 20 && rd(30, 3, A_WDOG_TRIP_CNT) == 0 &&
+            rd(30, 4, A_FC_STATUS) == 1,
+        "off-phase runs of three and alternating: 20 counted, no trip, still locked");
+}
+
+/* busy_net traffic, a run of four on phase 4 in crossings 10, 12, 13, 14 (none in 11), fourth
+ * on (14, 4); forced instead: three on 4, one on 5 and trl_model_phase_restart(14, 6). Frames 0..5
+ * of the new lock and D after each, the registers read in crossing 12. */
+static void trip_run(int forced, unsigned frames[6][MAX_WORDS], int d[6][MAX_MODULES], unsigned *regs) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  int x = -1, p = -1;
+  busy_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  cx_codes1 = 1;
+  for (int b = 0; b < N4; b++) trl_model_bank_load(b, image);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 0, 0);
+  cx_to(9);
+  const int at[4] = {10, 12, 13, 14};
+  for (int i = 0; i < 4; i++) {
+    cx_skip(at[i]);
+    check(!trl_model_restart_due(&x, &p), "off-phase run: no restart due before the fourth");
+    trl_model_fc_offphase(at[i], (forced && i == 3) ? 5 : 4);
+  }
+  if (forced) {
+    trl_model_phase_restart(14, 6);
+  } else {
+    check(trl_model_restart_due(&x, &p) && x == 14 && p == 6,
+          "off-phase run: the fourth on (14, 4) restarts on (14, 6)");
+  }
+  cx = -1;
+  cx_to(12);
+  for (int t = 0; t < 6; t++) {
+    trl_model_frame(t, frames[t]);
+    trl_model_deficits(t, d[t]);
+  }
+  const int addr[6] = {A_WDOG_LAST, A_WDOG_TRIP_CNT, A_VOTER_MISMATCH_CNT, A_ERR_STATUS, A_ERR_CODE,
+                       A_FC_PHASE_ERR_CNT};
+  for (int i = 0; i < 6; i++) regs[i] = rd(12, 1 + i, addr[i]);
+}
+
+static void test_offphase_trip(void) {
+  unsigned frames[2][6][MAX_WORDS];
+  int d[2][6][MAX_MODULES];
+  unsigned regs[2][6];
+  int x = -1, p = -1;
+  memset(frames, 0, sizeof(frames));
+  memset(d, 0, sizeof(d));
+  trip_run(0, frames[0], d[0], regs[0]);
+  trip_run(1, frames[1], d[1], regs[1]);
+  check(memcmp(frames[0], frames[1], sizeof(frames[0])) == 0 &&
+            memcmp(d[0], d[1], sizeof(d[0])) == 0 && (d[0][0][0] != 0 || d[0][1][0] != 0),
+        "off-phase trip: frames 0..5 and D of the new lock as after a forced value on that cycle");
+  check(regs[0][0] == 4 && regs[0][1] == 1 && regs[0][2] == 0 &&
+            regs[0][3] == (ERRS_FC_BIT | ERRS_WDOG_BIT) && regs[0][4] == 0x02D40020u &&
+            regs[0][5] == 4,
+        "off-phase trip: WDOG_LAST 4, WDOG_TRIP_CNT 1, no voter mismatch, ERR_STATUS FC and WDOG, "
+        "ERR_CODE WATCHDOG, FC_PHASE_ERR_CNT 4");
+  check(regs[1][2] == 1 && regs[1][3] == (regs[0][3] | ERRS_VOTER_BIT),
+        "forced value: the same with a cycle of voter mismatch");
+
+  /* fourth on phase 8 and 9: the trip cycle in the next crossing; the frame sent in the fourth's
+   * crossing is of the old count, a strobe on the trip cycle is ignored */
+  const int run_phase[2] = {8, 9};
+  for (int i = 0; i < 2; i++) {
+    cx_reset();
+    cx_to(9);
+    for (int k = 10; k <= 13; k++) {
+      cx_skip(k);
+      trl_model_fc_offphase(k, run_phase[i]);
+    }
+    int due = trl_model_restart_due(&x, &p);
+    unsigned bc = (header_of(7, 0) >> 3) & 0x1FFu;
+    unsigned locked = 0;
+    if (i == 0) {
+      trl_model_fc(14, 0xA5);  /* on (14, 0), the trip cycle */
+      trl_model_reg_read(-1, 0, A_FC_STATUS, &locked);
+    }
+    check(due && x == 14 && p == i && bc == 7 && locked == 0,
+          i == 0 ? "off-phase run on phase 8: trip on (14, 0), frame 7 of the old count, "
+                   "a strobe on the trip cycle ignored"
+                 : "off-phase run on phase 9: trip on (14, 1), frame 7 of the old count");
+    cx = -1;
+    cx_to(8);
+    check(((header_of(0, 0) >> 3) & 0x1FFu) == 0 && rd(8, 2, A_FC_STATUS) == 1 &&
+              rd(8, 3, A_WDOG_LAST) == 4 && rd(8, 4, A_FC_PHASE_ERR_CNT) == 4,
+          i == 0 ? "off-phase trip on phase 8: relocked by the next strobe, BC(0) = 0"
+                 : "off-phase trip on phase 9: relocked by the next strobe, BC(0) = 0");
+  }
+
+  /* two-copy upset to 7 on (20, 3): the strobes of 21..24 come on the block's phase 4, the fourth
+   * trips on (24, 2), the relock in crossing 25 of the sender */
+  cx_reset();
+  cx_to(20);
+  trl_model_phase_upset(20, 3, 7);
+  int early = 0;
+  for (int k = 21; k <= 23; k++) {
+    cx_to(k);
+    early |= trl_model_restart_due(&x, &p);
+  }
+  cx_to(24);
+  int due = trl_model_restart_due(&x, &p);
+  check(!early && due && x == 24 && p == 2, "phase upset on (20, 3): the strobe of 24 trips on (24, 2)");
+  cx = -1;
+  cx_to(8);
+  check(rd(8, 1, A_FC_PHASE_ERR_CNT) == 4 && rd(8, 2, A_WDOG_TRIP_CNT) == 1 &&
+            rd(8, 3, A_WDOG_LAST) == 4 && rd(8, 4, A_VOTER_MISMATCH_CNT) == 1 &&
+            rd(8, 5, A_ERR_CODE) == 0x02D40020u && rd(8, 6, A_FC_STATUS) == 1,
+        "phase upset: four strobes counted, phase watchdog, one voter mismatch, relocked");
+}
+
 int main(void) {
   test_crc();
   test_secded();
@@ -2231,6 +2392,8 @@ int main(void) {
   test_train_watchdog();
   test_train_len_write();
   test_voter_count();
+  test_offphase_break();
+  test_offphase_trip();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
