@@ -178,129 +178,155 @@ threshold           0, or U{0..3} in random tests
 Tests
 =====
 
-=============  =====  ============================================================================
-test           build  covers
-=============  =====  ============================================================================
-smoke          both   module 0 active on showers, the rest quarantined
-random         both   mixed traffic, random ALIGN_DELAY, SHIFT_IN, CAL, CTRL, ORBIT_LEN,
-                      BCR_VALUE, TRAIN_LEN; random fast commands, invalid codes, off-phase
-                      strobes, missing beats; module quarantine and staging select toggled
-align_delay    both   ALIGN_DELAY 0, 7, 15 set while quarantined, then released under traffic;
-                      refused with ALIGN_ACTIVE when active; impulses at every delay 0..15:
-                      latency 6 crossings after the aligned input, printed per delay
-config         both   CAL, SHIFT_IN, TEST_PATTERN, CTRL writes on random phases 0..9 under
-                      traffic with TEST commands, placed on their crossing by the model;
-                      ALIGN_DELAY writes to active modules refused
-regs           both   RO (READ_ONLY), reserved and not-yet-built (RESERVED_ADDR), reserved reads
-                      (READ_RESERVED, data 0), ERR_CODE first capture and RC clear, ERR_STATUS
-                      W1C, ``alarm_o``, WRITE_BUSY, ALIGN_ACTIVE, reserved bits, reset values;
-                      context registers in IDLE: CTX_CMD op 0 and out-of-range STAGE, COMMIT,
-                      ABORT, QUARANTINE, CLEAR (CMD_REFUSED), CTX_STATUS and WDOG_LAST
-                      (READ_ONLY), STAGE_CRC and STAGE_WIN (STAGE_CLOSED), CTX_WIN
-                      (BANK_ACTIVE), word 180, bank N window, 0x008C, CORR_CNT[N+1]
-                      (RESERVED_ADDR), counter clears accepted
-fc             both   ORBIT_LEN 24: BCR on the last crossing of an orbit gives one boundary;
-                      BCR with BCR_VALUE, BCR on the first crossing; RESYNC under saturation;
-                      TEST single and back to back; LINK_RESET with TRAIN_LEN 16 (restarted
-                      inside the window), 3, 0, 1; invalid codes, missing strobes, off-phase
-                      strobes; FC_CODE_ERR_CNT, FC_PHASE_ERR_CNT, TRAIN_DROP_CNT against the
-                      driven counts
-train_wdog     small  LINK_RESET with TRAIN_LEN 16, the training counter forced to 255 in the
-                      window (model told: ``trl_model_train_force``): TRAIN_LEN + 1 training
-                      frames, then none; WDOG_LAST 3, WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4,
-                      ERR_STATUS WDOG and VOTER, VOTER_MISMATCH_CNT 1 (the forced copies),
-                      TRAIN_DROP_CNT 17, against the model and the specification
-train_len      small  TRAIN_LEN written inside a window: 8 lowered to 2 (8 training frames, no
-                      trip), the next window 2, 2 raised to 10 (2 frames), 3 raised to 12 with
-                      the counter forced (4 frames, the trip); training frames counted, the
-                      watchdog registers, VOTER_MISMATCH_CNT and TRAIN_DROP_CNT against the model
-                      and the specification
-train_restart  small  a phase restart on each phase 0..9 in crossing 8 of a 16-crossing window
-                      (``phase_restart`` steps): TRAIN_DROP_CNT counts the frame being sent and
-                      the two before it, 3 on every phase (not the frame allocated on phase 6),
-                      against the model and the specification, then cleared
-voter_cycles   small  two single-copy flips in two of eight units (register file, I2C target,
-                      trl_health, trl_ctx, trl_fc, trl_pack, trl_mac, trl_fmt), 0..4 cycles
-                      apart, every ordered pair (model told: ``trl_model_voter_mismatch``):
-                      VOTER_MISMATCH_CNT one up for flips in one cycle, two otherwise, read three
-                      crossings later; per distance, the pairs counted as the specification
-missing        both   30 % and 50 % of arrivals with missing beats; FRAME_ERR_CNT against the
-                      driven count, RC clear; beats stored as zero (frames)
-reset          both   four resets under traffic on random phases, one with a register request
-                      in flight; outputs 0 until crossing 6 after the new lock
-worstcase      both   weights 31, activations 255, biases 16383 / -16384, shifts (0, 12..15),
-                      (12, 13) and signs mixed: latents by hand against the model, frames
-secded         both   single data, check and double-bit flips in own and staging banks while
-                      quarantined, then released with REPORT_CORRECTED off and on
-staging        both   staging bank loaded with its own context; select set on about half the
-                      modules and toggled under traffic; the commit target moved over every
-                      module twice and to none once (drained as for a bank load), the staging
-                      bank reloaded every third change (SIGNED, POSITIVE or WIDE, own context
-                      stream): the target with its select set reads the staging bank, every
-                      other frame its own bank (frames against the model); the four
-                      select/target combinations counted
-upset          both   under traffic and state changes, one single-copy upset in about every
-                      other crossing (never on the cycle of a state write): frames unchanged;
-                      VOTER_MISMATCH_CNT >= upsets (one mismatch cycle each: the voter rewrites
-                      the copy on the next edge), ERR_STATUS.VOTER set, the other bits against
-                      the model; both cleared before the end-of-test sweep
-clear_upset    both   every bit of the clear FSM's registers (``u_ctx.u_clear``: state, job,
-                      report, row, watchdog, drain) flipped in one copy three times, with the
-                      engine idle, in a staging clear's run and in a module clear's wait or run,
-                      under traffic: frames unchanged, no copy left different after the edge,
-                      VOTER_MISMATCH_CNT one up a crossing after each flip, every clear done
-                      with CTX_STATUS as the model; VOTER and the count cleared before the sweep
-phase_restart  both   six restarts under mixed traffic, modules 0 and N-1 saturated, random
-                      commands with LINK_RESET: two copies of ``u_fc.u_phase`` written to 10..15
-                      on phase n or n + 5 of restart n (n = 0..5), relock 1..36 cycles later
-                      with IDLE, BCR, RESYNC or TEST; the model told at the forced cycle
-                      (``trl_model_phase_restart``). Restart 2 with a commit ARMED (SWAP at step
-                      0 of the new lock, then to IDLE, COMMITTED), restart 4 in the row crossing
-                      of a staging CLEAR (CLEAR_DONE, every staging word read 0). Outputs open on
-                      the forced cycle and 3 after, then 0 until crossing 6, from there every
-                      frame against the model; after each, WDOG_LAST 4, WDOG_TRIP_CNT n,
-                      FC_STATUS 1, ERR_STATUS.WDOG against the specification, those and
-                      VOTER_MISMATCH_CNT, ERR_CODE against the model; end-of-test sweep. Figure:
-                      forced cycle to the end of the first frame compared. In the list: small
-                      seed 1, large seed 101. ``+RESTART_PHASE=p`` forces every restart on
-                      phase p (run outside the list on phases 1 and 9)
-restart_ctx    both   twice each: a commit cut in CHECKING (COMMIT's edge to the result's), SWAP,
-                      COPY, RETURN (half in the zeroing crossing) and a module clear cut in its
-                      wait and in its rows (Timing, Phase restart, cut work), forced cycle drawn
-                      in the state's cycles, ORBIT_LEN 8 and no BCR. After each relock CTX_STATUS
-                      and a word of the bank at work read in every crossing up to 8 (6 for a
-                      clear), then the commit polled to IDLE or the clear to CLEAR_DONE, all 180
-                      words of the target and staging (or of the cleared bank), ERR_CODE and
-                      STAGE_CRC: every read and every frame from crossing 6 of each new lock
-                      against the model; RESULT COMMITTED (CHECKING: SWAP at step 8 of the new
-                      lock), CLEAR_DONE with CLEAR_BANK, the words and the watchdog registers
-                      against the specification. In the list: small seeds 1..3 (3 a known
-                      failure), large seed 101
-restart_miss   both   restart_ctx with one module's arrival missing beats in each cut crossing not
-                      forced on phase 0: FRAME_ERR_CNT against the specification (counted when a
-                      beat before the forced cycle is missing) and the model. In the list: small
-                      seed 1, large seed 101; a known failure
-random_wide    both   random with the WIDE context in every bank; figure: share of latents >= 32
-                      and the histogram in quarters of 0..63 (every latent of the packets sent,
-                      from the model); fails if none reaches 48..63
-saturate_cnt   both   nine off-phase strobes a crossing (phases 1..9): FC_PHASE_ERR_CNT read
-                      half way (about 32,850), at saturation 65,535 and after more strobes
-                      (stays 65,535), RC clear. With ``+SAT_ALL`` (small build): 65,540
-                      crossings with a missing beat in every arrival, an invalid code and one
-                      single-copy upset in every crossing: FRAME_ERR_CNT, FC_CODE_ERR_CNT and
-                      VOTER_MISMATCH_CNT read 65,535, and again after 20 more such crossings;
-                      TRAIN_DROP_CNT is not saturated
-fairness       large  target: 4,096 crossings each of module 0 full with the rest at 40 %
-                      occupancy, all saturated, all saturated with module 5 quarantined,
-                      modules 0 and 1 full with the rest at 40 %: no packet within its
-                      guarantee truncated; spread of the bits above the guarantee between the
-                      modules truncated in every crossing, against 100
-accuracy       large  target: share of latents within 1 LSB of the double path on showers
-                      (CAL pedestal U{0..3}, gain U{448..576}, SHIFT_IN 1), against 99.5 %;
-                      every miss printed
-latency        large  target: impulses on a zero background with random ALIGN_DELAY: latency
-                      6 crossings for every impulse
-=============  =====  ============================================================================
+===============  =====  ============================================================================
+test             build  covers
+===============  =====  ============================================================================
+smoke            both   module 0 active on showers, the rest quarantined
+random           both   mixed traffic, random ALIGN_DELAY, SHIFT_IN, CAL, CTRL, ORBIT_LEN,
+                        BCR_VALUE, TRAIN_LEN; random fast commands, invalid codes, off-phase
+                        strobes, missing beats; module quarantine and staging select toggled
+align_delay      both   ALIGN_DELAY 0, 7, 15 set while quarantined, then released under traffic;
+                        refused with ALIGN_ACTIVE when active; impulses at every delay 0..15:
+                        latency 6 crossings after the aligned input, printed per delay
+config           both   CAL, SHIFT_IN, TEST_PATTERN, CTRL writes on random phases 0..9 under
+                        traffic with TEST commands, placed on their crossing by the model;
+                        ALIGN_DELAY writes to active modules refused
+regs             both   RO (READ_ONLY), reserved and not-yet-built (RESERVED_ADDR), reserved reads
+                        (READ_RESERVED, data 0), ERR_CODE first capture and RC clear, ERR_STATUS
+                        W1C, ``alarm_o``, WRITE_BUSY, ALIGN_ACTIVE, reserved bits, reset values;
+                        context registers in IDLE: CTX_CMD op 0 and out-of-range STAGE, COMMIT,
+                        ABORT, QUARANTINE, CLEAR (CMD_REFUSED), CTX_STATUS and WDOG_LAST
+                        (READ_ONLY), STAGE_CRC and STAGE_WIN (STAGE_CLOSED), CTX_WIN
+                        (BANK_ACTIVE), word 180, bank N window, 0x008C, CORR_CNT[N+1]
+                        (RESERVED_ADDR), counter clears accepted
+fc               both   ORBIT_LEN 24: BCR on the last crossing of an orbit gives one boundary;
+                        BCR with BCR_VALUE, BCR on the first crossing; RESYNC under saturation;
+                        TEST single and back to back; LINK_RESET with TRAIN_LEN 16 (restarted
+                        inside the window), 3, 0, 1; invalid codes, missing strobes, off-phase
+                        strobes; FC_CODE_ERR_CNT, FC_PHASE_ERR_CNT, TRAIN_DROP_CNT against the
+                        driven counts
+train_wdog       small  LINK_RESET with TRAIN_LEN 16, the training counter forced to 255 in the
+                        window (model told: ``trl_model_train_force``): TRAIN_LEN + 1 training
+                        frames, then none; WDOG_LAST 3, WDOG_TRIP_CNT 1, ERR_CODE 0x20 at 0x02D4,
+                        ERR_STATUS WDOG and VOTER, VOTER_MISMATCH_CNT 1 (the forced copies),
+                        TRAIN_DROP_CNT 17, against the model and the specification
+train_len        small  TRAIN_LEN written inside a window: 8 lowered to 2 (8 training frames, no
+                        trip), the next window 2, 2 raised to 10 (2 frames), 3 raised to 12 with
+                        the counter forced (4 frames, the trip); training frames counted, the
+                        watchdog registers, VOTER_MISMATCH_CNT and TRAIN_DROP_CNT against the model
+                        and the specification
+train_restart    small  a phase restart on each phase 0..9 in crossing 8 of a 16-crossing window
+                        (``phase_restart`` steps): TRAIN_DROP_CNT counts the frame being sent and
+                        the two before it, 3 on every phase (not the frame allocated on phase 6),
+                        against the model and the specification, then cleared
+voter_cycles     small  two single-copy flips in two of eight units (register file, I2C target,
+                        trl_health, trl_ctx, trl_fc, trl_pack, trl_mac, trl_fmt), 0..4 cycles
+                        apart, every ordered pair (model told: ``trl_model_voter_mismatch``):
+                        VOTER_MISMATCH_CNT one up for flips in one cycle, two otherwise, read three
+                        crossings later; per distance, the pairs counted as the specification
+missing          both   30 % and 50 % of arrivals with missing beats; FRAME_ERR_CNT against the
+                        driven count, RC clear; beats stored as zero (frames)
+reset            both   four resets under traffic on random phases, one with a register request
+                        in flight; outputs 0 until crossing 6 after the new lock
+worstcase        both   weights 31, activations 255, biases 16383 / -16384, shifts (0, 12..15),
+                        (12, 13) and signs mixed: latents by hand against the model, frames
+secded           both   single data, check and double-bit flips in own and staging banks while
+                        quarantined, then released with REPORT_CORRECTED off and on
+staging          both   staging bank loaded with its own context; select set on about half the
+                        modules and toggled under traffic; the commit target moved over every
+                        module twice and to none once (drained as for a bank load), the staging
+                        bank reloaded every third change (SIGNED, POSITIVE or WIDE, own context
+                        stream): the target with its select set reads the staging bank, every
+                        other frame its own bank (frames against the model); the four
+                        select/target combinations counted
+upset            both   under traffic and state changes, one single-copy upset in about every
+                        other crossing (never on the cycle of a state write): frames unchanged;
+                        VOTER_MISMATCH_CNT >= upsets (one mismatch cycle each: the voter rewrites
+                        the copy on the next edge), ERR_STATUS.VOTER set, the other bits against
+                        the model; both cleared before the end-of-test sweep
+clear_upset      both   every bit of the clear FSM's registers (``u_ctx.u_clear``: state, job,
+                        report, row, watchdog, drain) flipped in one copy three times, with the
+                        engine idle, in a staging clear's run and in a module clear's wait or run,
+                        under traffic: frames unchanged, no copy left different after the edge,
+                        VOTER_MISMATCH_CNT one up a crossing after each flip, every clear done
+                        with CTX_STATUS as the model; VOTER and the count cleared before the sweep
+phase_restart    both   six restarts under mixed traffic, modules 0 and N-1 saturated, random
+                        commands with LINK_RESET: two copies of ``u_fc.u_phase`` written to 10..15
+                        on phase n or n + 5 of restart n (n = 0..5), relock 1..36 cycles later
+                        with IDLE, BCR, RESYNC or TEST; the model told at the forced cycle
+                        (``trl_model_phase_restart``). Restart 2 with a commit ARMED (SWAP at step
+                        0 of the new lock, then to IDLE, COMMITTED), restart 4 in the row crossing
+                        of a staging CLEAR (CLEAR_DONE, every staging word read 0). Outputs open on
+                        the forced cycle and 3 after, then 0 until crossing 6, from there every
+                        frame against the model; after each, WDOG_LAST 4, WDOG_TRIP_CNT n,
+                        FC_STATUS 1, ERR_STATUS.WDOG against the specification, those and
+                        VOTER_MISMATCH_CNT, ERR_CODE against the model; end-of-test sweep. Figure:
+                        forced cycle to the end of the first frame compared. In the list: small
+                        seed 1, large seed 101. ``+RESTART_PHASE=p`` forces every restart on
+                        phase p (run outside the list on phases 1 and 9)
+restart_ctx      both   twice each: a commit cut in CHECKING (COMMIT's edge to the result's), SWAP,
+                        COPY, RETURN (half in the zeroing crossing) and a module clear cut in its
+                        wait and in its rows (Timing, Phase restart, cut work), forced cycle drawn
+                        in the state's cycles, ORBIT_LEN 8 and no BCR. After each relock CTX_STATUS
+                        and a word of the bank at work read in every crossing up to 8 (6 for a
+                        clear), then the commit polled to IDLE or the clear to CLEAR_DONE, all 180
+                        words of the target and staging (or of the cleared bank), ERR_CODE and
+                        STAGE_CRC: every read and every frame from crossing 6 of each new lock
+                        against the model; RESULT COMMITTED (CHECKING: SWAP at step 8 of the new
+                        lock), CLEAR_DONE with CLEAR_BANK, the words and the watchdog registers
+                        against the specification. In the list: small seeds 1..3 (3 a known
+                        failure), large seed 101
+restart_miss     both   restart_ctx with one module's arrival missing beats in each cut crossing not
+                        forced on phase 0: FRAME_ERR_CNT against the specification (counted when a
+                        beat before the forced cycle is missing) and the model. In the list: small
+                        seed 1, large seed 101; a known failure
+relock_offphase  both   under phase_restart's traffic, the sender's phase shifted six times: no
+                        phase-0 strobe and one on phase p in four crossings (p 8, 9, then drawn;
+                        on odd shifts empty crossings inside the run), relock on phase p of the
+                        next crossing with IDLE, BCR, RESYNC or TEST. Restart cycle from the
+                        model (``trl_model_restart_due``): the fourth strobe's + 2, ``u_fc.u_phase``
+                        voted 15 on it; outputs open there and 3 after, then 0 until crossing 6,
+                        from there every frame against the model; after each WDOG_LAST 4,
+                        WDOG_TRIP_CNT n, FC_STATUS 1, FC_PHASE_ERR_CNT (+4), ERR_STATUS WDOG and
+                        FC against the specification, those and ERR_CODE, VOTER_MISMATCH_CNT,
+                        FC_CODE_ERR_CNT, CTX_STATUS against the model. Twice, runs that must not
+                        restart: three on p, a phase-0 strobe, three on p; p and another phase
+                        alternating over 8 crossings (FC_STATUS 1, WDOG_TRIP_CNT unchanged).
+                        ``+SHIFTS=n``. In the list: small seed 1, large seed 101
+relock_upset     both   six two-copy upsets of ``u_fc.u_phase`` (pair of copies drawn) to v in 0..9
+                        on (u, q), q 1..9 in turn, v drawn from the other nine, a strobe every
+                        crossing, no register access or context operation in flight: restart
+                        (``u_fc.u_phase`` 15) on (u + 4, 2), relock by the strobe of u + 5 with
+                        RESYNC; frames from u + 11 (crossing 6 of the new lock) against the model.
+                        From u - 9 zero arrivals and valid zero beats on phases 8, 9, so the
+                        frames the upset spoils carry no latent (CTX_POSITIVE) and D holds; the
+                        relock's RESYNC fixes s. Outputs open and the assertions off from the upset
+                        to the relock; the model told (``trl_model_phase_upset``) and counts the
+                        strobes off phase. After each the registers of relock_offphase; the
+                        FRAME_ERR_CNT and TRAIN_DROP_CNT the specification leaves open read
+                        unchecked and cleared. ``+UPSETS=n``, ``+UPSET_PHASE=q``, ``+UPSET_VALUE=v``.
+                        In the list: small seeds 1, 2, large seed 101
+random_wide      both   random with the WIDE context in every bank; figure: share of latents >= 32
+                        and the histogram in quarters of 0..63 (every latent of the packets sent,
+                        from the model); fails if none reaches 48..63
+saturate_cnt     both   nine off-phase strobes a crossing (phases 1..9): FC_PHASE_ERR_CNT read
+                        half way (about 32,850), at saturation 65,535 and after more strobes
+                        (stays 65,535), RC clear. With ``+SAT_ALL`` (small build): 65,540
+                        crossings with a missing beat in every arrival, an invalid code and one
+                        single-copy upset in every crossing: FRAME_ERR_CNT, FC_CODE_ERR_CNT and
+                        VOTER_MISMATCH_CNT read 65,535, and again after 20 more such crossings;
+                        TRAIN_DROP_CNT is not saturated
+fairness         large  target: 4,096 crossings each of module 0 full with the rest at 40 %
+                        occupancy, all saturated, all saturated with module 5 quarantined,
+                        modules 0 and 1 full with the rest at 40 %: no packet within its
+                        guarantee truncated; spread of the bits above the guarantee between the
+                        modules truncated in every crossing, against 100
+accuracy         large  target: share of latents within 1 LSB of the double path on showers
+                        (CAL pedestal U{0..3}, gain U{448..576}, SHIFT_IN 1), against 99.5 %;
+                        every miss printed
+latency          large  target: impulses on a zero background with random ALIGN_DELAY: latency
+                        6 crossings for every impulse
+===============  =====  ============================================================================
 
 Packer fairness
 ---------------
@@ -590,8 +616,8 @@ fairness                                               scheduled commands and wi
                                                        is about 2,000 crossings)
 accuracy                                   backdoor    bulk calibration (48 CAL words a module)
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
-phase_restart, restart_ctx, restart_miss   backdoor    reads and commands placed between restarts
-                                                       and timed to the cut work
+phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
+relock_offphase, relock_upset                          and timed to the cut work
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

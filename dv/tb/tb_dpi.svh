@@ -6,7 +6,14 @@ import "DPI-C" function void trl_model_fc(
   input int xing,
   input int code
 );
-import "DPI-C" function void trl_model_fc_offphase(input int xing);
+import "DPI-C" function void trl_model_fc_offphase(
+  input int xing,
+  input int phase
+);
+import "DPI-C" function int trl_model_restart_due(
+  output int xing,
+  output int phase
+);
 import "DPI-C" function void trl_model_input(
   input int xing,
   input int module_idx,
@@ -122,4 +129,9 @@ import "DPI-C" function void trl_model_train_force(
 import "DPI-C" function void trl_model_voter_mismatch(
   input int xing,
   input int phase
+);
+import "DPI-C" function void trl_model_phase_upset(
+  input int xing,
+  input int phase,
+  input int value
 );

@@ -53,6 +53,10 @@ task automatic bring_up(input bit garbage = 0);
   end
   n_fc_invalid  = 0;
   n_fc_offphase = 0;
+  relock_allowed = 0;
+  relock_trip_xing = -1;
+  in_idle_zero = 0;
+  out_open_to_lock = 0;
   n_train_seen  = 0;
   repeat (lcg_range(rng, 4, 9)) tick();
   if (garbage) ctx_garbage();
@@ -76,6 +80,19 @@ task automatic bring_up(input bit garbage = 0);
 `endif
   repeat (lcg_range(rng, 0, 12)) tick();
 endtask
+
+// The bench's crossing-indexed plans belong to the old count.
+function automatic void phase_drop_plans();
+  fc_sched.delete();
+  fc_off_sched.delete();
+  fc_off_cur = -1;
+  fc_class_at.delete();
+  impulse_at.delete();
+  bc_seen.delete();
+  write_commit_xing.delete();
+  next_write_xing = 0;
+  for (int m = 0; m < NUM_MODULES; m++) lat_pending[m].delete();
+endfunction
 
 task automatic lock(input int code);
   /*verilator no_inline_task*/

@@ -4,7 +4,6 @@
 
 // Register addresses (16 bits) and codes (8 bits) of the package are passed as int.
 /* verilator lint_off WIDTHEXPAND */
-localparam int PHASE_OPEN_CYCLES = 4;  // lane_data_o open on the forced cycle and the 3 after
 localparam int PHASE_RESTARTS = 6;
 localparam int WDOG_ID_PHASE = 4;
 localparam int RESTART_IN_COMMIT = 2;  // restart number forced while a commit is ARMED
@@ -18,19 +17,6 @@ int phase_forced_on = -1;  // +RESTART_PHASE=p: every restart forced on phase p,
 function automatic void phase_force(input int value);
   dut.u_fc.u_phase.copy_q[0] <= PHASE_BITS'(value);
   dut.u_fc.u_phase.copy_q[1] <= PHASE_BITS'(value);
-endfunction
-
-// The bench's crossing-indexed plans belong to the old count.
-function automatic void phase_drop_plans();
-  fc_sched.delete();
-  fc_off_sched.delete();
-  fc_off_cur = -1;
-  fc_class_at.delete();
-  impulse_at.delete();
-  bc_seen.delete();
-  write_commit_xing.delete();
-  next_write_xing = 0;
-  for (int m = 0; m < NUM_MODULES; m++) lat_pending[m].delete();
 endfunction
 
 // One restart: forced value v on (k, p), unlocked for a few cycles, relock with code.

@@ -10,6 +10,7 @@ module tb_top;
   localparam int READ_CARE_DELAY = 13;  // cycles after a read before its model compare
   localparam int SETTLE_MAX_CYCLES = 400;  // a write held longer by the settle rule fails
   localparam int STATE_PHASE = 5;  // module-state backdoor writes land on this phase
+  localparam int PHASE_OPEN_CYCLES = 4;  // lane_data_o open on a restart's cycle and the 3 after
   // An I2C write that needs the settle rule is placed on phases 2..7: the model's open cycles
   // are phase 0 of a step's crossing (Context store operations, Commit timing).
   localparam int I2C_REQ_PHASE_LO = 3;  // planned request phases, one cycle of margin each side
@@ -85,6 +86,7 @@ module tb_top;
   int              max_mismatches = MAX_MISMATCHES;
   int              out_open = 0;  // monitor cycles whose outputs the spec leaves open (phase restart)
   bit              phase_unlocked = 0;  // unlocked by a phase restart: configuration kept
+  bit              out_open_to_lock = 0;  // outputs open until the next lock (phase upset)
   int              frame_open[int];  // aligned crossing -> 1 if training: frames the spec leaves open
 
   // Crossing counters of the cycle being driven; valid once locked.
@@ -127,6 +129,14 @@ module tb_top;
   int n_fc_invalid = 0;
   int fc_class_at[int];  // crossing -> class of its command (cover), 0 none or IDLE
   int n_fc_offphase = 0;
+  // Restart by four off-phase strobes on one phase, as the model gives it (Fast commands)
+  bit relock_allowed = 0;  // the test plans such runs; otherwise one fails the test
+  int relock_trip_xing = -1;  // cycle the model restarts the block on, -1 none
+  int relock_trip_phase = 0;
+  int relock_last_xing = -1;  // the last trip's cycle, in the count it ended
+  int relock_last_phase = 0;
+  int n_relock_trips = 0;
+  bit in_idle_zero = 0;  // valid zero beats on phases 8, 9 (a phase upset samples them as beats)
 
   // ---------------------------------------------------------------- module state backdoor
   logic [NUM_MODULES-1:0] st_quar = '1;
@@ -608,6 +618,7 @@ module tb_top;
       out_open--;
       return;
     end
+    if (out_open_to_lock) return;
     if (!locked || xing < int'(LATENCY_XINGS)) begin
       if (lane_sof !== 1'b0 || lane_data !== '0) begin
         fail($sformatf(
@@ -693,6 +704,7 @@ module tb_top;
     fc_code   = (code >= 0) ? 8'(code) : 8'(lcg_next(rng));
     if (code >= 0) begin
       trl_model_fc(xing, code);
+      relock_check();
       fc_class_at[xing] = fc_class(code);
       if (!fc_code_valid(code)) n_fc_invalid++;
     end
@@ -702,6 +714,29 @@ module tb_top;
       fc_off_sched.delete(xing);
     end else if (lcg_real(rng) < fc_p_offphase) fc_off_cur = lcg_range(rng, 1, 9);
     for (int m = 0; m < NUM_MODULES; m++) gen_arrival(m);
+  endfunction
+
+  // After a strobe: a restart the model now has due (four off-phase strobes on one phase).
+  function automatic void relock_check();
+    int x;
+    int p;
+    if (relock_trip_xing >= 0 || trl_model_restart_due(x, p) == 0) return;
+    if (!relock_allowed)
+      fail($sformatf("four off-phase strobes in a row on phase %0d: a restart on (%0d, %0d) the test does not plan",
+                     phase, x, p));
+    relock_trip_xing  = x;
+    relock_trip_phase = p;
+  endfunction
+
+  // The trip cycle just driven: unlocked from the next cycle, the crossing plans dropped.
+  function automatic void relock_unlock();
+    relock_last_xing = xing;
+    relock_last_phase = phase;
+    locked = 0;
+    phase_unlocked = 1;
+    phase_drop_plans();
+    relock_trip_xing = -1;
+    n_relock_trips++;
   endfunction
 
   function automatic void drive_junk(input bit strobes);
@@ -719,6 +754,9 @@ module tb_top;
         in_valid[m] = 1'b1;
         for (int j = 0; j < int'(CODES_PER_BEAT); j++)
         in_data[m][CODE_BITS*j+:CODE_BITS] = 9'(cur_codes[m][CODES_PER_BEAT*phase+j]);
+      end else if (in_idle_zero && phase >= int'(NUM_BEATS)) begin
+        in_valid[m] = 1'b1;
+        in_data[m]  = '0;
       end else begin
         // ignored: phases 8 and 9, and beats with valid low
         in_valid[m] = (phase < int'(NUM_BEATS)) ? 1'b0 : (lcg_next(rng) % 2 == 1);
@@ -729,8 +767,9 @@ module tb_top;
       fc_strobe = (phase == fc_off_cur) || fc_off_all;
       fc_code   = 8'(lcg_next(rng));
       if (fc_strobe) begin
-        trl_model_fc_offphase(xing);
+        trl_model_fc_offphase(xing, phase);
         n_fc_offphase++;
+        relock_check();
       end
     end
   endfunction
@@ -1126,6 +1165,8 @@ module tb_top;
       lock_req = 0;
       xing     = 0;
       phase    = 0;
+      phase_unlocked = 0;
+      out_open_to_lock = 0;
     end
     if (u_i2c_ctrl.n_conds != i2c_conds_seen) begin
       i2c_conds_seen = u_i2c_ctrl.n_conds;
@@ -1151,8 +1192,12 @@ module tb_top;
 
   /* verilator lint_off BLKSEQ */  // a testbench process, not logic
   always @(negedge clk) begin
+    bit trip;
+    trip = locked && relock_trip_xing == xing && relock_trip_phase == phase;
+    if (trip && out_open < PHASE_OPEN_CYCLES) out_open = PHASE_OPEN_CYCLES;
     if (rst_n) monitor_cycle();
     drive_cycle();
+    if (trip) relock_unlock();
     cycle++;
     if (locked) begin
       phase++;
@@ -1204,6 +1249,7 @@ module tb_top;
 `ifndef TB_FC_NETLIST
 `ifndef TB_TOP_NETLIST
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
+  `include "tb_tests_relock.svh"  // writes trl_fc's phase copies
 `endif
 `endif
   `include "tb_tests_cover.svh"
@@ -1258,6 +1304,7 @@ module tb_top;
 `ifndef TB_TOP_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
     else if (test_name == "restart_ctx" || test_name == "restart_miss") run_restart_ctx();  // in tb_tests_phase.svh
+    else if (test_name == "relock_offphase" || test_name == "relock_upset") run_relock_test(test_name);  // in tb_tests_relock.svh
 `endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
