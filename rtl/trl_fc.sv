@@ -1,6 +1,7 @@
 // Fast-command decoder and timing: input register, phase lock, phase and crossing counters,
 // bunch counter, training window, the per-crossing event of aligned crossing k (computed in
-// crossing k+1), and the watchdogs of the training window and the phase counter.
+// crossing k+1), the watchdogs of the training window and the phase counter, and the phase
+// restart after four off-phase strobes in a row on one phase.
 module trl_fc
   import trl_pkg::*;
 (
@@ -14,6 +15,9 @@ module trl_fc
           trl_health_if.fc       health
 );
   localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
+  localparam logic [PHASE_BITS-1:0] RESTART_PHASE = '1;  // 15, as a forced value shows
+  localparam int unsigned RUN_BITS = $clog2(PHASE_RELOCK_RUN + 1);
+  localparam logic [RUN_BITS-1:0] RUN_FULL = RUN_BITS'(PHASE_RELOCK_RUN);
 
   // Decoded command of one crossing, kept until its event is computed one crossing later.
   typedef struct packed {
@@ -29,14 +33,28 @@ module trl_fc
   localparam logic [PHASE_BITS-1:0] DECODE_PHASE = PHASE_BITS'(1);
 
   typedef struct packed {
-    logic       strobe;
-    logic [7:0] code;
-    logic       phase0;  // port cycle was phase 0 (or unlocked): kept past a forced phase
+    logic                  strobe;
+    logic [7:0]            code;
+    logic [PHASE_BITS-1:0] phase;   // port cycle's (0 while unlocked), kept past a forced phase
   } fc_in_t;
 
   fc_in_t fc_in_d;
   fc_in_t fc_in_q;  // port values of the previous cycle
-  logic mm_in;
+  logic   mm_in;
+
+  // Run of off-phase strobes on one phase, no other strobe between them.
+  typedef struct packed {
+    logic [RUN_BITS-1:0]   len;
+    logic [PHASE_BITS-1:0] phase;
+  } run_t;
+
+  run_t run_d;
+  run_t run_q;
+  logic run_en;
+  logic offphase_now;
+  logic run_same;
+  logic relock_now;
+  logic strobe_phase0;  // registered strobe was on phase 0, or the locking one
 
   logic locked_q;
   logic [PHASE_BITS-1:0] phase_q;
@@ -71,11 +89,12 @@ module trl_fc
   logic mm_train;
   logic mm_train_wdog;
   logic mm_trip;
+  logic mm_run;
 
   // ---------------------------------------------------------------- input register
   // The ports drive only this register and the lock and phase flops below; every other load,
   // and every unit, sees registered timing.
-  assign fc_in_d = '{strobe: fc_strobe_i, code: fc_code_i, phase0: phase_q == '0};
+  assign fc_in_d = '{strobe: fc_strobe_i, code: fc_code_i, phase: locked_q ? phase_q : '0};
 
   trl_tmr_reg #(
       .WIDTH($bits(fc_in_t))
@@ -89,8 +108,8 @@ module trl_fc
   );
 
   // ---------------------------------------------------------------- phase lock and counters
-  // Phase watchdog: only a forced voted value (two copies) can leave 0..9. It drops the lock, so
-  // the next strobe restarts the crossing count on the sender's phase.
+  // Phase watchdog: only a forced voted value (two copies) or a relock (15) can leave 0..9. It
+  // drops the lock, so the next strobe restarts the crossing count on the sender's phase.
   assign phase_trip = phase_q > LAST_PHASE;
   assign phase_wrap = phase_q == LAST_PHASE;
   // The locking cycle is phase 0 of crossing 0: the units see the lock from its phase 1. The
@@ -101,6 +120,8 @@ module trl_fc
       phase_d = '0;
     end else if (!locked_q) begin
       phase_d = PHASE_BITS'(1);  // the strobe now is phase 0
+    end else if (relock_now) begin
+      phase_d = RESTART_PHASE;  // shows on the second cycle after the fourth strobe's port cycle
     end else if (phase_wrap) begin
       phase_d = '0;
     end else begin
@@ -143,10 +164,39 @@ module trl_fc
       .mismatch_o(mm_slot)
   );
 
+  // ---------------------------------------------------------------- off-phase run
+  // Decoded from the input register, so the run logic stays off the port-to-phase path. A
+  // strobe on phase 0 or on another phase ends the run; the trip and the unlock clear it.
+  assign offphase_now = fc_in_q.strobe && locked_q && !strobe_phase0;
+  assign run_same     = (run_q.len != '0) && (run_q.phase == fc_in_q.phase);
+  assign relock_now   = offphase_now && run_same && (run_q.len >= RUN_FULL - RUN_BITS'(1));
+  assign run_en       = !locked_q || phase_trip || fc_in_q.strobe;
+
+  always_comb begin
+    run_d = '0;
+    if (offphase_now && !phase_trip) begin
+      run_d.phase = fc_in_q.phase;
+      run_d.len   = run_same ? run_q.len + RUN_BITS'(1) : RUN_BITS'(1);
+      if (relock_now) run_d.len = RUN_FULL;  // held at 4 if a forced phase overrides the 15
+    end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH($bits(run_t))
+  ) u_run (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (run_en),
+      .d_i       (run_d),
+      .q_o       (run_q),
+      .mismatch_o(mm_run)
+  );
+
   // ---------------------------------------------------------------- command decode
   // The strobe's own phase travels with it, so one shown on a forced phase (a restart on phase 1)
   // is still a phase-0 strobe. The locking strobe (phase 0 while unlocked) is decoded the same way.
-  assign decode_now = fc_in_q.strobe && fc_in_q.phase0 && locked_q;
+  assign strobe_phase0 = fc_in_q.phase == '0;
+  assign decode_now = fc_in_q.strobe && strobe_phase0 && locked_q;
   assign code_known = (fc_in_q.code == FC_IDLE) || (fc_in_q.code == FC_BCR)
       || (fc_in_q.code == FC_RESYNC) || (fc_in_q.code == FC_TEST)
       || (fc_in_q.code == FC_LINK_RESET);
@@ -310,9 +360,9 @@ module trl_fc
     end else begin
       health.fc_code_err <= decode_now && !code_known;
       // Off-phase by the port cycle's phase, not the phase shown now (which may be forced).
-      health.fc_phase_err <= fc_in_q.strobe && locked_q && !fc_in_q.phase0;
+      health.fc_phase_err <= offphase_now;
       health.mismatch_fc  <= mm_in || mm_locked || mm_phase || mm_slot || mm_cmd || mm_evt
-          || mm_train || mm_train_wdog || mm_trip;
+          || mm_train || mm_train_wdog || mm_trip || mm_run;
     end
   end
 

@@ -33,6 +33,7 @@ package trl_pkg;
   // ---------------------------------------------------------------- timing
   localparam int unsigned CYCLES_PER_XING = 10;
   localparam int unsigned PHASE_BITS = 4;
+  localparam int unsigned PHASE_RELOCK_RUN = 4;  // off-phase strobes in a row on one phase: restart
   localparam int unsigned BC_BITS = 12;
   localparam int unsigned ORBIT_LEN_RESET = 3564;
   localparam int unsigned TRAIN_LEN_BITS = 8;
