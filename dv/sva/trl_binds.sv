@@ -126,6 +126,8 @@ bind trl_fc trl_fc_sva u_fc_sva (
     .fc_strobe_i   (fc_strobe_i),
     .locked_i      (locked_q),
     .phase_i       (phase_q),
+    .phase_d_i     (phase_d),
+    .run_len_i     (run_q.len),
     .phase_trip_i  (phase_trip),
     .wdog_trip_i   (health.wdog_trip_fc),
     .wdog_fsm_i    (health.wdog_fsm_fc),

@@ -1,4 +1,5 @@
-// Assertions of trl_fc, bound to it: phase counter and lock, BC zero flag, training watchdog.
+// Assertions of trl_fc, bound to it: phase counter and lock, BC zero flag, training watchdog, and
+// the restart after four off-phase strobes on one phase (against a run kept here from the ports).
 module trl_fc_sva
   import trl_pkg::*;
 (
@@ -7,6 +8,8 @@ module trl_fc_sva
     input logic                      fc_strobe_i,
     input logic                      locked_i,       // u_locked
     input logic [    PHASE_BITS-1:0] phase_i,        // u_phase
+    input logic [    PHASE_BITS-1:0] phase_d_i,      // u_phase next value
+    input logic [               2:0] run_len_i,      // u_run
     input logic                      phase_trip_i,
     input logic                      wdog_trip_i,
     input logic [  WDOG_ID_BITS-1:0] wdog_fsm_i,
@@ -20,25 +23,84 @@ module trl_fc_sva
     input logic                      train_trip_i
 );
   localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
+  localparam logic [PHASE_BITS-1:0] RESTART_PHASE = PHASE_BITS'(15);
+  localparam logic [2:0] RUN_FULL = 3'(PHASE_RELOCK_RUN);
 
-  // Once locked the phase counts 0..9 and the lock holds; a forced phase outside 0..9 (watchdog
-  // tests) drops the lock with a trip, and the next strobe locks again.
+  // Off-phase run by the port cycle's phase: a strobe on phase 0 (or the locking one) ends it, one
+  // on another phase starts a new one; cleared while unlocked or on a phase outside 0..9.
+  logic [2:0] run_len_q;
+  logic [PHASE_BITS-1:0] run_phase_q;
+  logic offphase_strobe;
+  logic fourth_strobe;
+  logic [PHASE_BITS-1:0] phase_loaded_q;  // the value u_phase loaded
+  logic phase_forced;  // the voted phase is not that value: copies written (Test access)
+
+  assign offphase_strobe = fc_strobe_i && locked_i && (phase_i != '0) && (phase_i <= LAST_PHASE);
+  assign fourth_strobe = offphase_strobe && (run_len_q >= RUN_FULL - 3'(1))
+      && (run_phase_q == phase_i);
+  assign phase_forced = phase_i != phase_loaded_q;
+
+  always_ff @(posedge clk_i) phase_loaded_q <= phase_d_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !locked_i || (phase_i > LAST_PHASE)) begin
+      run_len_q   <= '0;
+      run_phase_q <= '0;
+    end else if (offphase_strobe) begin
+      run_phase_q <= phase_i;
+      if (run_len_q == '0 || run_phase_q != phase_i) begin
+        run_len_q <= 3'(1);
+      end else if (run_len_q < RUN_FULL) begin
+        run_len_q <= run_len_q + 3'(1);
+      end
+    end else if (fc_strobe_i) begin
+      run_len_q <= '0;
+    end
+  end
+
+  // 15 shows on the second cycle after the fourth strobe's port cycle, and only then unless forced.
+  a_relock_after_four :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(fourth_strobe, 2) && !$past(phase_forced) |-> (phase_i == RESTART_PHASE)
+          || phase_forced);
+  a_restart_only_after_four :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (phase_i > LAST_PHASE) && !phase_forced |-> $past(fourth_strobe, 2)
+          && (phase_i == RESTART_PHASE));
+  a_run_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_len_i <= RUN_FULL);
+  // Decoded a cycle after the port, so the run shows the clear two cycles after the strobe.
+  a_run_clear_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fc_strobe_i && (phase_i == '0) |-> ##2 run_len_i == '0);
+  a_run_clear_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !locked_i |=> run_len_i == '0);
+  a_run_full_at_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (run_len_i == RUN_FULL) && !phase_forced && ($past(run_len_i) != RUN_FULL)
+          |-> phase_i == RESTART_PHASE);
+
+  // Once locked the phase counts 0..9 and the lock holds; a phase outside 0..9 (forced, or the
+  // restart's 15) drops the lock with a trip, and the next strobe locks again. A forced value in
+  // 0..9 (an upset, Phase restart) is counted on from.
   a_phase_recovers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_trip_i |=> (phase_i == '0) && !locked_i && wdog_trip_i && (wdog_fsm_i == WDOG_PHASE));
+      phase_trip_i |=> ((phase_i == '0) || phase_forced) && !locked_i && wdog_trip_i
+          && (wdog_fsm_i == WDOG_PHASE));
   a_phase_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       locked_i && (phase_i < LAST_PHASE) |=> (phase_i == $past(phase_i) + PHASE_BITS'(1))
-          || phase_trip_i);
+          || phase_trip_i || phase_forced);
   a_phase_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      locked_i && (phase_i == LAST_PHASE) |=> (phase_i == '0) || phase_trip_i);
+      locked_i && (phase_i == LAST_PHASE) |=> (phase_i == '0) || phase_trip_i || phase_forced);
   a_lock_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) locked_i && !phase_trip_i |=> locked_i);
   // The strobe cycle is phase 0: the lock shows from phase 1.
   a_lock_on_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !locked_i && fc_strobe_i && !phase_trip_i |=> locked_i && (phase_i == PHASE_BITS'(1)));
+      !locked_i && fc_strobe_i && !phase_trip_i |=> locked_i
+          && ((phase_i == PHASE_BITS'(1)) || phase_forced));
   a_bc_zero_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bc_zero_next_i == (evt_en_i && (evt_bc_d_i == '0)));
@@ -48,5 +110,6 @@ module trl_fc_sva
       evt_en_i && !link_reset_i && (train_left_i != '0) && (train_wdog_i == '0) |-> train_trip_i
           && !evt_train_d_i);
   a_unlocked_phase0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !locked_i |-> phase_i == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !locked_i |-> (phase_i == '0) || phase_forced);
 endmodule
