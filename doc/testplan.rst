@@ -294,13 +294,14 @@ relock_offphase  both   under phase_restart's traffic, the sender's phase shifte
                         alternating over 8 crossings (FC_STATUS 1, WDOG_TRIP_CNT unchanged).
                         ``+SHIFTS=n``. In the list: small seed 1, large seed 101
 relock_upset     both   six two-copy upsets of ``u_fc.u_phase`` (pair of copies drawn) to v in 0..9
-                        on (u, q), q 1..9 in turn, v drawn from the other nine, a strobe every
+                        on (u, q), q drawn from 1..9, v from the other nine, a strobe every
                         crossing, no register access or context operation in flight: restart
                         (``u_fc.u_phase`` 15) on (u + 4, 2), relock by the strobe of u + 5 with
                         RESYNC; frames from u + 11 (crossing 6 of the new lock) against the model.
-                        From u - 9 zero arrivals and valid zero beats on phases 8, 9, so the
-                        frames the upset spoils carry no latent (CTX_POSITIVE) and D holds; the
-                        relock's RESYNC fixes s. Outputs open and the assertions off from the upset
+                        From u - 9 zero arrivals, IDLE commands and valid zero beats on phases
+                        8, 9, so the frames the upset spoils carry no latent (CTX_POSITIVE) and D
+                        holds; the relock's RESYNC fixes s. No upset on phase 0 (its own strobe
+                        is then off phase: relock in u + 4). Outputs open and the assertions off from the upset
                         to the relock; the model told (``trl_model_phase_upset``) and counts the
                         strobes off phase. After each the registers of relock_offphase; the
                         FRAME_ERR_CNT and TRAIN_DROP_CNT the specification leaves open read

@@ -7,9 +7,9 @@
 localparam int RELOCK_SHIFTS = 6;  // sender phase shifts per relock_offphase run
 localparam int RELOCK_UPSETS = 6;  // phase upsets per relock_upset run
 localparam int RELOCK_GAP = 7;  // cycles after the trip cycle before the sender's next strobe
-localparam int RELOCK_QUIET = 9;  // zero arrivals from crossing u - 9 (frames in flight at u)
+localparam int RELOCK_QUIET = 9;  // zero arrivals from crossing u - 9: frames in flight at u, and 3 more
 localparam int PHASE_SHOWN_TRIP = 15;  // the counter on the trip cycle (Fast commands)
-localparam int RELOCK_WAIT_CYCLES = 200;
+localparam int RELOCK_WAIT_CYCLES = 200;  // bound on the wait for the model's restart
 
 int relock_count = -1;  // +SHIFTS=n, +UPSETS=n
 int upset_phase = -1;  // +UPSET_PHASE=q (1..9), else drawn
@@ -191,10 +191,10 @@ endtask
 // relock; frames from crossing 6 of the new lock (u + 11) against the model; FRAME_ERR_CNT and
 // TRAIN_DROP_CNT read unchecked and cleared, the rest against the model and the specification.
 
-// Two of the three copies, the pair drawn.
-function automatic void phase_upset_write(input int value, input int pair);
+// Two of the three copies written, copy kept as it is.
+function automatic void phase_upset_write(input int value, input int kept);
   for (int i = 0; i < 3; i++)
-    if (i != pair) dut.u_fc.u_phase.copy_q[i] <= PHASE_BITS'(value);
+    if (i != kept) dut.u_fc.u_phase.copy_q[i] <= PHASE_BITS'(value);
 endfunction
 
 task automatic relock_upset_once(input int n, input int u, input int q, input int v);
@@ -256,7 +256,7 @@ task automatic test_relock_upset();
   set_state('0, '0);
   run_xings(20);
   for (int n = 0; n < relock_count; n++) begin
-    // phases 1..9 in turn from a drawn start, values drawn from the other nine
+    // phase drawn from 1..9, value from the other nine
     q = 1 + (n + lcg_range(rng, 0, 8)) % 9;
     v = (q + lcg_range(rng, 1, 9)) % 10;
     if (upset_phase >= 1 && upset_phase <= 9) q = upset_phase;  // the draws stay
