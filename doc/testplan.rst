@@ -20,7 +20,9 @@ clock, reset        400 MHz; state randomised at start (``--x-initial unique``,
 input BFM           beat b on phase b; random data on phases 8, 9 and on beats with valid low;
                     random inputs before the lock
 fast commands       one strobe per crossing on phase 0 (scheduled or drawn), missing strobes,
-                    invalid codes, extra strobes on phases 1..9
+                    invalid codes, extra strobes on phases 1..9 (each to the model with its
+                    phase); a restart the model then has due (four in a row on one phase)
+                    fails a test that does not plan it
 I2C controller      ``tb_i2c_ctrl`` (shared with ``unit_i2c``) on ``i2c_scl_i``, ``i2c_sda_i``,
                     ``i2c_sda_oe_o``: open drain, SDA the wired AND with the target; tLOW 500,
                     tHIGH 260, tSU;DAT 50, tHD;STA, tSU;STA, tSU;STO 260, tBUF 500 ns, each plus
