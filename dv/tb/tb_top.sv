@@ -721,9 +721,13 @@ module tb_top;
     int x;
     int p;
     if (relock_trip_xing >= 0 || trl_model_restart_due(x, p) == 0) return;
-    if (!relock_allowed)
+    if (!relock_allowed) begin  // the test would wait for register answers while unlocked
       fail($sformatf("four off-phase strobes in a row on phase %0d: a restart on (%0d, %0d) the test does not plan",
                      phase, x, p));
+      $display("RESULT FAIL test=%s seed=%0d errors=%0d frames=%0d (unplanned restart)", test_name,
+               seed, errors, frames_checked);
+      $finish;
+    end
     relock_trip_xing  = x;
     relock_trip_phase = p;
   endfunction
