@@ -131,9 +131,10 @@ new count (a strobe on the cycle of the forced value is ignored and not counted)
 
 Two copies upset to another value in 0..9 put the block off the sender's phase: every strobe
 then arrives off phase, and the fourth on that phase restarts the block as above. From the upset
-to the relocking strobe the outputs, FRAME_ERR_CNT and TRAIN_DROP_CNT are not specified, and the
-commit and clear FSMs step on the upset phase's crossings; a test places such an upset with no
-commit, clear or register write in flight. The bound below holds from the relock: with a strobe
+to the relocking strobe the outputs, FRAME_ERR_CNT, ERR_STATUS.FRAME, TRAIN_DROP_CNT and the
+packer's deficits D and start s are not specified (D and s are kept at the relock as that window
+left them), and the commit and clear FSMs step on the upset phase's crossings; a test places such
+an upset with no commit, clear or register write in flight. The bound below holds from the relock: with a strobe
 every crossing, an upset shown on phases 1..9 of crossing u is followed by the relock in crossing
 u + 5 (u + 4 for one shown on phase 0, whose strobe is already off phase), and the lane frames of
 crossing u + 11 on follow the rules again.
