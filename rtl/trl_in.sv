@@ -17,58 +17,58 @@ module trl_in
   localparam int unsigned BEAT_IDX_BITS = $clog2(NUM_BEATS);
   // Cycles from a beat's ring read to its activation register load: RAM, decode, gain.
   localparam int unsigned ACT_LAT = 3;
-  localparam int unsigned DEC_LAT = 1;  // ring read to the decode stage
   localparam logic [PHASE_BITS-1:0] STAMP_PHASE = PHASE_BITS'(1);
   localparam logic [PHASE_BITS-1:0] ACT_VALID_PHASE = PHASE_BITS'(1);  // of crossing t + 2
   localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
 
   // ---------------------------------------------------------------- phase control
-  logic                     beat_phase;  // phases 0..7 after lock: a ring read
-  logic [   PHASE_BITS-1:0] wr_offset;  // phase - 1
-  logic                     wr_en;
+  // Decoded for the next cycle and registered in every module, so these nets end in the modules'
+  // copy flops and in no module logic (trl_in_module says where a copy differs from the decode
+  // of its own cycle's phase, and why that result is not used).
+  logic [   PHASE_BITS-1:0] next_phase;
+  logic                     wr_en;  // the beat arriving now is written next cycle
   logic [    SLOT_BITS-1:0] wr_slot;
   logic [BEAT_IDX_BITS-1:0] wr_beat;
-  logic [    SLOT_BITS-1:0] rd_slot_base;
+  logic                     ring_clear;  // next cycle unlocked
+  logic                     rd_en;
+  logic [    SLOT_BITS-1:0] rd_slot_base;  // crossing - 1, mod 16
   logic [BEAT_IDX_BITS-1:0] rd_beat;
-  logic [BEAT_IDX_BITS-1:0] dec_beat;
   logic [   PHASE_BITS-1:0] act_offset;  // phases since beat 0's activation load, mod 10
   logic                     act_en;
   logic [BEAT_IDX_BITS-1:0] act_beat;
 
-  assign beat_phase = timing.locked && (timing.phase < PHASE_BITS'(NUM_BEATS));
+  // Unlocked (phase 0): 1, as after a locking strobe now. Forced outside 0..9: 0, as unlocked.
+  assign next_phase = (timing.phase >= LAST_PHASE) ? '0 : timing.phase + PHASE_BITS'(1);
 
-  // Beat b arrives on (a, b) and is written on (a, b + 1) from the input register. Decoded on
-  // the write cycle, since the lock shows from (0, 1): the beat of the locking cycle is beat 0.
-  assign wr_offset = timing.phase - PHASE_BITS'(1);
-  assign wr_en = timing.locked && (timing.phase != '0) && (wr_offset < PHASE_BITS'(NUM_BEATS));
-  assign wr_slot = timing.xing_slot;
-  assign wr_beat = wr_offset[BEAT_IDX_BITS-1:0];
+  // Beat b arrives on (a, b) and is written on (a, b + 1) from the input register. The locking
+  // cycle's beat is beat 0 of crossing 0, written on (0, 1): the module adds it from the lock.
+  assign wr_en = timing.locked && (timing.phase < PHASE_BITS'(NUM_BEATS));
+  assign wr_slot = timing.locked ? timing.xing_slot : '0;
+  assign wr_beat = timing.phase[BEAT_IDX_BITS-1:0];
+  assign ring_clear = !timing.locked || (timing.phase > LAST_PHASE);
 
   // Aligned crossing t is read during crossing t + 1, beat b on phase b.
-  assign rd_slot_base = timing.xing_slot - SLOT_BITS'(1);
-  assign rd_beat = timing.phase[BEAT_IDX_BITS-1:0];
-  // Ring output of beat b on phase b + 1 (phases 1..8).
-  assign dec_beat = timing.phase[BEAT_IDX_BITS-1:0] - BEAT_IDX_BITS'(DEC_LAT);
+  assign rd_en = !ring_clear && (next_phase < PHASE_BITS'(NUM_BEATS));
+  assign rd_slot_base = timing.xing_slot - SLOT_BITS'(timing.phase != LAST_PHASE);
+  assign rd_beat = next_phase[BEAT_IDX_BITS-1:0];
+
   // Activation registers of beat b load on phase b + 3; beat 7 on phase 0 of crossing t + 2.
-  assign act_offset = (timing.phase >= PHASE_BITS'(ACT_LAT)) ?
-      timing.phase - PHASE_BITS'(ACT_LAT) :
-      timing.phase + PHASE_BITS'(CYCLES_PER_XING - ACT_LAT);
+  assign act_offset = (next_phase >= PHASE_BITS'(ACT_LAT)) ?
+      next_phase - PHASE_BITS'(ACT_LAT) :
+      next_phase + PHASE_BITS'(CYCLES_PER_XING - ACT_LAT);
   assign act_en = act_offset < PHASE_BITS'(NUM_BEATS);
   assign act_beat = act_offset[BEAT_IDX_BITS-1:0];
 
-  // Phase of the beat in the input registers (last cycle's; the locking cycle is phase 0). On a
-  // forced phase it tells whether that beat belongs to the arrival the restart cuts.
-  logic held_beat_q;  // a beat, phase 0..7
-  logic held_first_q;  // beat 0
-  logic cut_en;  // the restart cuts the held beat's arrival: judge its missing flag now
+  // Last cycle's phase held a beat (0..7): on a forced phase that beat's arrival is cut, and the
+  // module counts it on the next cycle.
+  logic held_beat_q;
+  logic cut_en;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      held_beat_q  <= 1'b0;
-      held_first_q <= 1'b0;
+      held_beat_q <= 1'b0;
     end else begin
-      held_beat_q  <= timing.phase < PHASE_BITS'(NUM_BEATS);
-      held_first_q <= timing.phase == '0;
+      held_beat_q <= timing.phase < PHASE_BITS'(NUM_BEATS);
     end
   end
 
@@ -85,16 +85,15 @@ module trl_in
         .rst_tmr_ni    (rst_tmr_ni),
         .in_valid_i    (in_valid_i[m]),
         .in_data_i     (in_data_i[m]),
+        .locked_i      (timing.locked),
         .wr_en_i       (wr_en),
         .wr_slot_i     (wr_slot),
         .wr_beat_i     (wr_beat),
         .cut_en_i      (cut_en),
-        .cut_first_i   (held_first_q),
-        .ring_clear_i  (!timing.locked),
-        .rd_en_i       (beat_phase),
+        .ring_clear_i  (ring_clear),
+        .rd_en_i       (rd_en),
         .rd_slot_base_i(rd_slot_base),
         .rd_beat_i     (rd_beat),
-        .dec_beat_i    (dec_beat),
         .test_i        (timing.evt.test),
         .act_en_i      (act_en),
         .act_beat_i    (act_beat),

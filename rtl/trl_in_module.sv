@@ -1,5 +1,5 @@
 // One module's input path: input register, 16-crossing ring, aligned read, decode, pedestal,
-// gain and requantization to 48 activations (S0 and S1). Phase control comes from trl_in.
+// gain and requantization to 48 activations (S0 and S1), on its own copy of the phase control.
 module trl_in_module
   import trl_pkg::*;
 #(
@@ -11,20 +11,19 @@ module trl_in_module
     // port beat
     input logic in_valid_i,
     input logic [BEAT_BITS-1:0] in_data_i,
-    // shared phase control
-    input logic wr_en_i,  // ring write of last cycle's beat
-    input logic [SLOT_BITS-1:0] wr_slot_i,  // arrival crossing mod 16
+    input logic locked_i,  // this cycle's lock: the locking cycle's beat is written on (0, 1)
+    // phase control of the next cycle, decoded by trl_in, registered here
+    input logic wr_en_i,  // write the beat arriving now
+    input logic [SLOT_BITS-1:0] wr_slot_i,  // its arrival crossing mod 16
     input logic [BEAT_IDX_BITS-1:0] wr_beat_i,
-    input logic cut_en_i,  // a phase restart cuts the arrival after last cycle's beat
-    input logic cut_first_i,  // that beat was beat 0
+    input logic cut_en_i,  // a phase restart cut the arrival of last cycle's beat
     input logic ring_clear_i,  // unlocked: every slot counts as not written
     input logic rd_en_i,  // ring read, phases 0..7
-    input logic [SLOT_BITS-1:0] rd_slot_base_i,  // current crossing - 1, mod 16
+    input logic [SLOT_BITS-1:0] rd_slot_base_i,  // crossing - 1, mod 16
     input logic [BEAT_IDX_BITS-1:0] rd_beat_i,
-    input logic [BEAT_IDX_BITS-1:0] dec_beat_i,  // beat on the ring output
-    input logic test_i,  // aligned crossing uses TEST_PATTERN
     input logic act_en_i,  // activation register load
     input logic [BEAT_IDX_BITS-1:0] act_beat_i,
+    input logic test_i,  // this cycle: the aligned crossing uses TEST_PATTERN
     // configuration in force for the current crossing
     input logic [ALIGN_BITS-1:0] align_delay_i,
     input logic [SHIFT_BITS-1:0] shift_in_i,
@@ -45,6 +44,86 @@ module trl_in_module
   localparam int unsigned HALF_BITS = PROD_BITS - (GAIN_FRAC_BITS - 1);  // 22
   localparam int unsigned SAT_BITS = ACT_BITS + 1;  // half-units below the saturation limit
   localparam logic [BEAT_IDX_BITS-1:0] LAST_BEAT = BEAT_IDX_BITS'(NUM_BEATS - 1);
+
+  // ---------------------------------------------------------------- copies of the phase control
+  // Loaded every cycle from trl_in's decode of the next cycle, so the controls fan out inside this
+  // module only. A copy equals the control decoded from its own cycle's (lock, phase) wherever
+  // the result is used; where not:
+  //   (0, 1)     the locking cycle's beat is written from locked_i (the unlocked cycle before
+  //              cannot tell a strobe); ring_clear clears bits already clear; no read, and the
+  //              read, decode and loads of frame -1 differ: not sent (its event is not valid)
+  //   unlocked   no activation load (the decode loads beat 7; (1, 0) reloads it before any
+  //              hand-over)
+  //   forced F   read, write and load as on the phase after the one before F; the relock drops
+  //              those frames and restarts the ring, where no slot counts as written until its
+  //              eight beats are written again. The held beat's write loads the missing flag as
+  //              the decode's cut does on F (first beat: its phase was 0).
+  //   F + 1      cut_en counts the cut arrival from the flag, on the cycle the decode would
+
+  // Ring write, written bits and missing flag: control state, triplicated like the phase, as a
+  // wrong write spoils a slot read in a later crossing and a wrong clear all sixteen.
+  typedef struct packed {
+    logic                     ring_clear;
+    logic                     wr_en;
+    logic [SLOT_BITS-1:0]     wr_slot;
+    logic [BEAT_IDX_BITS-1:0] wr_beat;
+    logic                     cut_en;
+  } wr_ctl_t;
+
+  localparam wr_ctl_t WR_CTL_RESET = '{ring_clear: 1'b1, default: '0};
+
+  wr_ctl_t wr_ctl_d;
+  wr_ctl_t wr_ctl_q;
+  logic    wr_ctl_mismatch;
+  logic    wr_en;
+
+  assign wr_ctl_d = '{
+          ring_clear: ring_clear_i,
+          wr_en: wr_en_i,
+          wr_slot: wr_slot_i,
+          wr_beat: wr_beat_i,
+          cut_en: cut_en_i
+      };
+
+  trl_tmr_reg #(
+      .WIDTH      ($bits(wr_ctl_t)),
+      .RESET_VALUE(WR_CTL_RESET)
+  ) u_wr_ctl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (wr_ctl_d),
+      .q_o       (wr_ctl_q),
+      .mismatch_o(wr_ctl_mismatch)
+  );
+
+  assign wr_en = wr_ctl_q.wr_en || (locked_i && wr_ctl_q.ring_clear);  // first locked cycle
+
+  // Read, decode and load: datapath, one copy, as an upset misreads, misdecodes or misloads one
+  // beat, which spoils one crossing's frame.
+  logic                     rd_en_q;
+  logic [    SLOT_BITS-1:0] rd_slot_base_q;
+  logic [BEAT_IDX_BITS-1:0] rd_beat_q;
+  logic [BEAT_IDX_BITS-1:0] dec_beat_q;  // beat on the ring output: the one read last cycle
+  logic                     act_en_q;
+  logic [BEAT_IDX_BITS-1:0] act_beat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_en_q  <= 1'b0;
+      act_en_q <= 1'b0;
+    end else begin
+      rd_en_q  <= rd_en_i;
+      act_en_q <= act_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_slot_base_q <= rd_slot_base_i;
+    rd_beat_q      <= rd_beat_i;
+    dec_beat_q     <= rd_beat_q;
+    act_beat_q     <= act_beat_i;
+  end
 
   // ---------------------------------------------------------------- S0: input register and ring write
   logic                 beat_valid_q;
@@ -71,8 +150,8 @@ module trl_in_module
   logic                  written_en;
   logic                  written_mismatch;
 
-  assign written_en = wr_en_i && (wr_beat_i == LAST_BEAT);
-  assign written_d  = ring_clear_i ? '0 : written_q | (RING_SLOTS'(1) << wr_slot_i);
+  assign written_en = wr_en && (wr_ctl_q.wr_beat == LAST_BEAT);
+  assign written_d  = wr_ctl_q.ring_clear ? '0 : written_q | (RING_SLOTS'(1) << wr_ctl_q.wr_slot);
 
   trl_tmr_reg #(
       .WIDTH      (RING_SLOTS),
@@ -80,21 +159,20 @@ module trl_in_module
   ) u_written (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (written_en || ring_clear_i),
+      .en_i      (written_en || wr_ctl_q.ring_clear),
       .d_i       (written_d),
       .q_o       (written_q),
       .mismatch_o(written_mismatch)
   );
 
-  // Missing-beat flag of the arrival crossing, restarted by beat 0. Judged with the last beat, or
-  // with the last one seen of an arrival cut by a phase restart.
-  logic first_beat;
+  // Missing-beat flag of the arrival crossing, restarted by beat 0, judged with the last beat, or
+  // on the cycle after a phase restart cut the arrival (its last beat seen was written on F).
   logic missing_d;
   logic missing_q;
   logic missing_mismatch;
+  logic frame_err_q;
 
-  assign first_beat = cut_en_i ? cut_first_i : (wr_beat_i == '0);
-  assign missing_d  = (first_beat ? 1'b0 : missing_q) | !beat_valid_q;
+  assign missing_d = ((wr_ctl_q.wr_beat == '0) ? 1'b0 : missing_q) | !beat_valid_q;
 
   trl_tmr_reg #(
       .WIDTH      (1),
@@ -102,7 +180,7 @@ module trl_in_module
   ) u_missing (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (wr_en_i || cut_en_i),
+      .en_i      (wr_en),
       .d_i       (missing_d),
       .q_o       (missing_q),
       .mismatch_o(missing_mismatch)
@@ -110,13 +188,16 @@ module trl_in_module
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      frame_err_o <= 1'b0;
+      frame_err_q <= 1'b0;
     end else begin
-      frame_err_o <= (written_en || cut_en_i) && missing_d;
+      frame_err_q <= written_en && missing_d;
     end
   end
 
-  assign mismatch_o = written_mismatch || missing_mismatch;
+  // A cut after beat 7 counts through both terms, in one cycle.
+  assign frame_err_o = frame_err_q || (wr_ctl_q.cut_en && missing_q);
+
+  assign mismatch_o  = wr_ctl_mismatch || written_mismatch || missing_mismatch;
 
   // ---------------------------------------------------------------- S1: aligned read
   logic [     SLOT_BITS-1:0] rd_slot;
@@ -125,25 +206,25 @@ module trl_in_module
   logic [     BEAT_BITS-1:0] ring_data;
   logic                      rd_unwritten_q;  // slot never written: zero codes
 
-  assign rd_slot = rd_slot_base_i - SLOT_BITS'(align_delay_i);
-  assign rd_addr = {rd_slot, rd_beat_i};
-  assign wr_addr = {wr_slot_i, wr_beat_i};
+  assign rd_slot = rd_slot_base_q - SLOT_BITS'(align_delay_i);
+  assign rd_addr = {rd_slot, rd_beat_q};
+  assign wr_addr = {wr_ctl_q.wr_slot, wr_ctl_q.wr_beat};
 
   trl_ram_1r1w #(
       .DEPTH(RING_DEPTH),
       .WIDTH(BEAT_BITS)
   ) u_ring (
       .clk_i  (clk_i),
-      .we_i   (wr_en_i),
+      .we_i   (wr_en),
       .waddr_i(wr_addr),
       .wdata_i(beat_data_q),
-      .re_i   (rd_en_i),
+      .re_i   (rd_en_q),
       .raddr_i(rd_addr),
       .rdata_o(ring_data)
   );
 
   always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
+    if (rd_en_q) begin
       rd_unwritten_q <= !written_q[rd_slot];
     end
   end
@@ -162,15 +243,15 @@ module trl_in_module
     logic [ DIFF_BITS-1:0] diff;
 
     assign ring_code = rd_unwritten_q ? '0 : ring_data[CODE_BITS*j+:CODE_BITS];
-    assign code = test_i ? test_pattern_i[CODES_PER_BEAT*dec_beat_i+j] : ring_code;
+    assign code = test_i ? test_pattern_i[CODES_PER_BEAT*dec_beat_q+j] : ring_code;
     assign value = decode_code(code);
-    assign ped = pedestal_i[CODES_PER_BEAT*dec_beat_i+j];
+    assign ped = pedestal_i[CODES_PER_BEAT*dec_beat_q+j];
     assign diff = {1'b0, value} - DIFF_BITS'(ped);
 
     always_ff @(posedge clk_i) begin
       diff_q[j] <= diff[VALUE_BITS-1:0];
       neg_q[j]  <= diff[DIFF_BITS-1];
-      gain_q[j] <= gain_i[CODES_PER_BEAT*dec_beat_i+j];
+      gain_q[j] <= gain_i[CODES_PER_BEAT*dec_beat_q+j];
     end
   end
 
@@ -212,7 +293,7 @@ module trl_in_module
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NUM_BEATS; b++) begin
-      if (act_en_i && (act_beat_i == BEAT_IDX_BITS'(b))) begin
+      if (act_en_q && (act_beat_q == BEAT_IDX_BITS'(b))) begin
         act_q[b] <= beat_act;
       end
     end

@@ -7,7 +7,7 @@ module trl_in_sva
     input logic                   locked_i,
     input logic [ PHASE_BITS-1:0] phase_i,
     input logic                   act_valid_i,
-    input logic                   ring_wr_en_i,
+    input logic                   ring_wr_en_i,  // ring write of the next cycle (the modules' copy)
     input logic [NUM_MODULES-1:0] frame_err_i
 );
   localparam logic [PHASE_BITS-1:0] ACT_VALID_PHASE = PHASE_BITS'(1);  // of crossing t + 2
@@ -32,8 +32,9 @@ module trl_in_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni || restart || !locked_i)
       act_valid_i |=> (!act_valid_i) [* (CYCLES_PER_XING - 1)] ##1 act_valid_i);
 
+  // The write lands in a locked cycle (the locking cycle's write, on (0, 1), is the module's own).
   a_ring_write_locked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_wr_en_i |-> locked_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_wr_en_i |=> locked_i);
 
   // A cut arrival is counted on the cycle after the forced phase, a few cycles after the last.
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_frame_err_check
