@@ -312,9 +312,11 @@ every trl_in module (``u_in.g_module[m].u_module.diff_q``), from trl_fc's phase 
 (``u_fc.u_phase``): the phase decode reaches the twelve modules through two unbuffered nets (a
 fan-out of 148 with a 1,826 ps slew, then 50 with 1,230 ps), about 1.9 ns of the 3.6 ns path; the
 rest is the module's own logic, about 0.9 ns. The flow buffers such nets at placement, which the
-full-size top has not had, so the figure after buffering is not known; the RTL answer is a
-registered copy of the timing signals per module, so that no chip-wide net ends in logic (not
-done).
+full-size top has not had, so the figure after buffering is not known. The RTL answer is now in
+trl_in: each module registers its own copy of trl_in's phase decode for the next cycle (ring
+write, clear and cut-arrival count triplicated; read, decode and activation load one copy), so no
+phase-decode net ends in module logic; the lock (one gate, the locking cycle's write) and the TEST
+flag (the code select) still do. Not yet synthesized at full size: the figures above are without it.
 
 - ``make synth`` (SYN_BUILD=large, the default) runs **unit by unit**: each unit of ``trl_top`` as its
   own top from the same config and SDC (read_slang flattens the interface ports).
