@@ -71,7 +71,8 @@ C 640) and 0x01400204 in the small one (N 4, L 2, C 320).
   deficit per module (20 bits large, 7 small, range 3.4 times the proved bound (N - 1) S / 2),
   truncation, header-only packets for quarantined or poisoned frames, striping, training word.
 - trl_fc: triplicated input register, phase lock, five codes at Hamming distance 4, BC, RESYNC,
-  TEST, LINK_RESET, watchdogs; relock with no reset after a phase forced outside 0..9.
+  TEST, LINK_RESET, watchdogs; restart and relock with no reset after a phase forced outside
+  0..9, four off-phase strobes in a row on one phase, or a two-copy phase upset inside 0..9.
 - trl_ctx: 13 (5) SECDED banks scrubbed every cycle; triplicated commit FSM (CRC-32 and range
   check before SWAP at the orbit boundary, ABORT), CLEAR, quarantine, watchdogs.
 - trl_i2c: Fast-mode Plus target (60 ns spike filter, 16-bit auto-increment pointer, 32-bit words,
@@ -107,8 +108,16 @@ Not yet built or not yet run:
   reduced trl_ctx, the register file, large trl_pack and trl_fmt not attempted.
 - Full-size top (RTL 80a0b72): data-path WNS -1,187.0 ps at WC after synthesis (`make -C syn
   synth-datapath`), on the phase decode's unbuffered fan-out from trl_fc into every trl_in module;
-  not placed, so the figure after buffering is not known; a registered copy of the timing signals
-  per module (the RTL answer) is not built. Area script only (the speed script did not finish).
+  not placed, so the figure after buffering is not known. The RTL answer is built (each
+  trl_in_module registers its own copy of the phase control, e83f38b) and the full-size top is not
+  synthesized again, so the figure is of the RTL without it. Area script only (the speed script
+  did not finish).
+- Phase decode still fanned out from one unit-level decode: the lock (one gate per trl_in module)
+  and the TEST flag (the code select, 54 bits per module) reach trl_in module logic from trl_fc;
+  trl_mac_l1 and trl_mac_l2 decode the phase in every module (each phase bit feeds about 450
+  comparator inputs across the 24 instances); trl_ctx's read row reaches all banks; trl_pack_lane's
+  word locate; not changed, not measured at full size. trl_in's single-copy read, decode and load
+  copies stay one per module only with hierarchical synthesis (flattened, Yosys merges them).
 - Netlist tests: `gls-top-port` (the small top bench on the 813 k-cell netlist) not run: its
   Verilator build was stopped at 14 minutes and 8.1 GB for memory (the same bench passes on the
   RTL); it places I2C writes only, so no register read runs on a netlist. `gls-top-upset` uses
@@ -150,8 +159,10 @@ Weaknesses found:
 - The fast-command inputs are registered, so the units see the lock a cycle later: a context
   write on the locking cycle is refused like one before the lock (Interface specification, Fast
   commands).
-- A two-copy upset of the phase to another value in 0..9 is not detected and leaves the block off
-  the sender's phase until reset.
+- Phase upset inside 0..9: `relock_upset` runs it with zero inputs and IDLE commands from nine
+  crossings before the upset and a RESYNC relock, since the specification leaves the packer's D
+  and s open until the relock (Timing, Phase restart), and turns the bound checkers off from the
+  upset to the relock; no upset shown on phase 0 is run.
 - Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health events and its two
   mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
   read snapshot, trl_in's two cut-arrival flops): an upset spoils one frame, count, deficit update
@@ -171,7 +182,10 @@ Weaknesses found:
 - Coverage: a listed miss (`miss` in `dv/cov/waivers.txt`) passes whatever its figure (none is
   listed now); the sums count a parameterised copy of a module as its own design unit; unit-bench
   hit counts of always_comb lines depend on Verilator's scheduling (the points hit do not).
-- `syn/pnr_report.py --synth` fails on a block with no submodule (trl_pack_lane).
+- Icarus 13 gives `$isunknown(a & b)` = 1 for known values of 34 to 40 bits; the netlist bench
+  works around it, other benches could meet it.
+- Verilator 5.052 passed an assertion with a sequence antecedent (`a ##1 b |=> c`) vacuously on a
+  planted fault; the one such property (trl_ctx_check's result latency) is written with `$past`.
 - Formal rests on written arguments in three places, and the Packer section's carpool reference
   was read in summary only (Sign-off figures, Formal).
 - `duplicates` lists same-shape pairs (triplicated registers, port lists, test tables, model
