@@ -94,7 +94,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | CI time | 2,641 s (44.0 minutes) on 8 cores, 9,774 s of CPU; aim half an hour: missed | `.ci/run`, 225003e |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 8 small blocks routed (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_pack_lane, trl_pack, trl_fmt, trl_health; up to 13,337 cells), every net routed, 0 DRC, setup WNS +609.7 ps or more at WC, hold WNS +6.4 ps or more; the whole top, trl_mac, trl_in_module, the register file and a reduced trl_ctx not routed | `make pnr`, 3472a6e, 5dcd56a (trl_pack_lane 1b446e5) |
-| netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), its 24 one-copy upsets and two-copy control not run (memory); X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt (trl_i2c_target, trl_health and trl_pack weak); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a; bench 200c17b (a0ee9a9 for trl_health's upsets) |
+| netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt (trl_i2c_target, trl_health and trl_pack weak); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a; bench 200c17b (a0ee9a9 for trl_health's upsets) |
 
 ## Known issues
 
@@ -127,8 +127,7 @@ Not yet built or not yet run:
   outputs alone; its negative control is one register (ORBIT_LEN); trl_health's upset run has no
   mismatch output and seldom reads a counter; the small top's synthesis and netlist runs and the
   routed trl_ctx_clear, trl_ctx_commit and trl_health are of the RTL before this landing's fixes
-  (trl_ctx_commit, trl_ctx_clear, trl_in, trl_health, register file). `gls-top-upset` with this
-  stimulus and its control not run (its record is made; the run needs 42 minutes and 11 GB free).
+  (trl_ctx_commit, trl_ctx_clear, trl_in, trl_health, register file).
 - The platform's `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes
   into memory, so the netlist tests use `dv/gls/fakeregfile_128x64.v`.
 - `make test-long` (the large build through the I2C pins) passed on 5dcd56a, before this landing's
