@@ -135,9 +135,11 @@ to the relocking strobe the outputs, FRAME_ERR_CNT, ERR_STATUS.FRAME, TRAIN_DROP
 packer's deficits D and start s are not specified (D and s are kept at the relock as that window
 left them), and the commit and clear FSMs step on the upset phase's crossings; a test places such
 an upset with no commit, clear or register write in flight. The bound below holds from the relock: with a strobe
-every crossing, an upset shown on phases 1..9 of crossing u is followed by the relock in crossing
-u + 5 (u + 4 for one shown on phase 0, whose strobe is already off phase), and the lane frames of
-crossing u + 11 on follow the rules again.
+every crossing, an upset shown on phases 1..9 of crossing x is followed by the relock in crossing
+x + 5 (x + 4 for one shown on phase 0, whose strobe is already off phase), and the lane frames of
+crossing x + 11 on (x + 10 after a phase-0 upset) follow the rules again; BC and the orbit boundary
+follow the sender again from the first BCR after the relock. A sender that strobes only for
+commands gets the relock on its fifth strobe after the upset, and none without strobes.
 
 ======================  ========================================================================
 at the new lock         state
@@ -485,7 +487,8 @@ id      FSM             bound                                        safe state
 3       training        TRAIN_LEN + 1 crossings, TRAIN_LEN of the    training off: frames k .. k +
                         window's start k                             TRAIN_LEN train, none after
 4       phase           phase counter outside 0..9 (or four          unlocked until the next strobe
-                        off-phase strobes on one phase)              (Phase restart)
+                        off-phase strobes in a row on one phase,     (Phase restart)
+                        no other strobe between: Fast commands)
 5       I2C target      2^20 cycles without SCL edge in a transfer   idle, SDA released
 ======  ==============  ===========================================  ==================================
 
@@ -529,8 +532,9 @@ Fast commands and bunch counter
 One code per crossing with ``fc_strobe_i`` on phase 0. A strobe on another phase after the lock
 is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one phase p, with no
 other strobe between them, mean the block has lost the sender's phase: the phase counter shows 15
-on the second cycle after the fourth one's, and the block restarts as from a forced value and
-relocks on the next strobe (Phase restart). A code outside the table is counted in
+on the second cycle after the fourth one's (all three copies, so no voter mismatch), and the
+block restarts as from a forced value and relocks on the next strobe (Phase restart). A trip or
+unlock before that cycle cancels the 15 and ends the run. A code outside the table is counted in
 FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe means IDLE.
 A command arriving in crossing k acts on aligned crossing k.
 
