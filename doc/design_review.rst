@@ -228,3 +228,83 @@ model of the rule.
      - ``large/fairness``, ``large/fairness_resync``, ``small/fairness_resync``, ``unit_pack``
        (figure (a) over modules truncated in every crossing; fairness_resync prints the L > G
        reading beside it)
+
+Phase-relock review
+===================
+
+A reading of the off-phase restart (Fast commands; Timing, Phase restart; Watchdogs, id 4) by a
+reviewer outside the design, given the requirements and those sections only; cases worked by
+hand, nothing run by the reviewer. The rule: four off-phase strobes in a row on one phase
+restart the block as a forced phase does, so a two-copy phase upset inside 0..9 recovers without
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - sev.
+     - fix
+     - test or run that covers it
+   * - R1
+     - A two-copy phase upset that jumps inside a clear's or a COPY's row crossing skips rows
+       (phases 2..7 never come) and the FSM finishes at the boundary, CLEAR_DONE set, before
+       the first off-phase strobe is seen: stale rows stay, with no error.
+     - serious
+     - None yet (a second triplicated register of the expected phase, compared every cycle,
+       would restart on the jump cycle). Listed in the README; tests place the upset with no
+       clear, commit or write in flight.
+     - ``small/relock_upset``, ``large/relock_upset`` (outside the case)
+   * - R2
+     - A sender that strobes only for commands (BCR once per orbit) relocks on its fifth
+       strobe after the upset, four orbits or more; one that sends none never relocks.
+     - serious
+     - The bound is stated per strobe and for a sender that strobes every crossing (Phase
+       restart); no change to the rule. Listed in the README.
+     - ``small/relock_upset`` (a strobe every crossing)
+   * - R3
+     - Locked block, command-only sender, noise strobes in step with the crossing on one phase
+       four times with no real strobe between: the block restarts, may relock on a noise strobe
+       and then stays off the sender's phase while the noise breaks every later run.
+     - serious
+     - None yet (count only strobes with a code of the table, relock on the run's phase).
+       Listed in the README. With a strobe every crossing a locked block cannot trip (its
+       phase-0 strobes break every run).
+     - ``small/relock_offphase`` (runs broken by a phase-0 strobe and by another phase do not
+       trip); the noise case is not run
+   * - R4
+     - Noise at one strobe in three crossings keeps any run from reaching four.
+     - minor
+     - As R3.
+     - not run
+   * - R5
+     - After the relock BC restarts at 0 (unless the relocking strobe is a BCR), so the orbit
+       boundary and an ARMED commit's swap follow the new count until the next BCR.
+     - minor
+     - Stated in Phase restart (BC and the orbit boundary follow the sender again from the
+       first BCR after the relock).
+     - ``small/relock_upset`` (frames from x + 11, BC from the model)
+   * - R6
+     - A fourth off-phase strobe one cycle before a forced value: the pending 15 and the forced
+       restart could make two trips.
+     - minor
+     - Stated in Fast commands: a trip or unlock before that cycle cancels the 15 and ends the
+       run (one trip).
+     - not run as a directed case
+   * - R7
+     - Whether a run trip counts a voter mismatch is not said.
+     - minor
+     - Stated: all three copies show 15, no voter mismatch.
+     - ``small/relock_offphase`` (VOTER_MISMATCH_CNT against the model)
+   * - R8
+     - The Watchdogs row drops "in a row, no other strobe between".
+     - minor
+     - The row gives the whole condition.
+     - none (text)
+   * - R9
+     - The letter u names both the upset crossing and a clear's crossing in Phase restart.
+     - minor
+     - The upset crossing is x.
+     - none (text)
+
