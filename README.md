@@ -158,6 +158,13 @@ Weaknesses found:
 - The fast-command inputs are registered, so the units see the lock a cycle later: a context
   write on the locking cycle is refused like one before the lock (Interface specification, Fast
   commands).
+- Off-phase restart (Design review, Phase-relock review): a two-copy phase upset that jumps
+  inside a clear's or a COPY's row crossing skips rows and finishes the work before any strobe
+  shows it (stale rows, no error; R1); a sender that strobes only for commands relocks on its
+  fifth strobe after the upset, never without strobes (R2); with such a sender, noise strobes
+  in step with the crossing on one phase can restart a locked block and leave it off the
+  sender's phase (R3, a risk the rule brings; with a strobe every crossing a locked block cannot
+  trip). Not fixed; the noise cases are not run.
 - Phase upset inside 0..9: `relock_upset` runs it with zero inputs and IDLE commands from nine
   crossings before the upset and a RESYNC relock, since the specification leaves the packer's D
   and s open until the relock (Timing, Phase restart), and turns the bound checkers off from the
