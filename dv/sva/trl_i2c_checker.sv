@@ -308,9 +308,6 @@ module trl_i2c_checker
   logic    [              7:0] experr_code_q;
   logic    [REG_ADDR_BITS-1:0] experr_addr_q;
   logic    [              7:0] experr_age_q;
-  // byte 3 in and the transfer cut before its ACK slot: the word is whole, its request due
-  logic                        wcut_q;
-  logic    [              7:0] wcut_age_q;
 
   logic                        data_rise;
   logic                        ack_rise;
@@ -330,9 +327,10 @@ module trl_i2c_checker
   logic                        rd_bit_rise;
   logic                        req_in_wwin;
   logic                        req_in_rwin;
-  logic                        req_in_wcut;
   logic                        req_stray;
   logic                        rsp_here;
+  logic                        byte_open;
+  logic    [              2:0] held_bytes;
   logic                        partial_now;
   logic    [              7:0] partial_code;
 
@@ -355,12 +353,15 @@ module trl_i2c_checker
   assign rd_bit_rise = data_rise && st_q == ST_RD && rd_known_now;
   assign req_in_wwin = v.req_valid && wwin_q;
   assign req_in_rwin = v.req_valid && !wwin_q && rwin_q;
-  assign req_in_wcut = v.req_valid && !wwin_q && !rwin_q && wcut_q;
-  assign req_stray = v.req_valid && !wwin_q && !rwin_q && !wcut_q;
+  assign req_stray = v.req_valid && !wwin_q && !rwin_q;
   assign rsp_here = v.rsp_valid && pend_q;
-  // Slow control: a byte counts once its 8 bits are in (pos_q has it, byte 3 opens wwin_q), the
-  // bits of a cut byte are dropped; the condition's own clock is such a bit
-  assign partial_now = xfer_end && st_q == ST_WR && ws_q == WS_DATA && !wwin_q && pos_q != 2'd0;
+  // Slow control: a byte counts once its ACK slot opens. pos_q takes a byte (byte 3 opens wwin_q)
+  // at its 8th SCL rise, so a condition with bit_q at ACK_BIT (SCL still high, no fall) cuts the
+  // byte in bit 0 and drops it; byte 3 so cut leaves a partial word of 3 bytes. pos_q 0 there is
+  // the pointer's low byte.
+  assign byte_open = bit_q == 4'(ACK_BIT);
+  assign held_bytes = wwin_q ? 3'd3 : (byte_open && pos_q != 2'd0) ? 3'(pos_q) - 3'd1 : 3'(pos_q);
+  assign partial_now = xfer_end && st_q == ST_WR && ws_q == WS_DATA && held_bytes != 3'd0;
   assign partial_code = start_c ? ERR_PARTIAL_RSTART : ERR_PARTIAL_STOP;
 
   always_ff @(posedge clk_i) begin
@@ -405,8 +406,6 @@ module trl_i2c_checker
       experr_code_q <= '0;
       experr_addr_q <= '0;
       experr_age_q <= '0;
-      wcut_q <= 1'b0;
-      wcut_age_q <= '0;
     end else begin
       // ---- register bus: the response of the outstanding request, then a new request
       if (rsp_here) begin
@@ -439,8 +438,6 @@ module trl_i2c_checker
       if (experr_q) experr_age_q <= experr_age_q + 1'b1;
       if (experr_q && (experr_age_q == 8'(ERR_WAIT) || (v.err_valid && !v.wdog_trip)))
         experr_q <= 1'b0;
-      if (wcut_q) wcut_age_q <= wcut_age_q + 1'b1;
-      if (wcut_q && (wcut_age_q == 8'(ERR_WAIT) || req_in_wcut)) wcut_q <= 1'b0;
       if (release_q != '0) release_q <= release_q - 1'b1;
 
       // ---- watchdog model
@@ -465,16 +462,7 @@ module trl_i2c_checker
           experr_addr_q <= ptr_q;
           experr_age_q <= '0;
         end
-        if (xfer_end && st_q == ST_WR && wwin_q) begin
-          ptr_q <= ptr_q + REG_ADDR_BITS'(WORD_BYTES);  // the word is whole: the pointer moves on
-          pos_q <= '0;
-          if (wwin_n_q == 2'd0) begin
-            wcut_q <= 1'b1;
-            wcut_age_q <= '0;
-          end
-        end
-        if (xfer_end && st_q == ST_RD && bit_q == 4'(ACK_BIT) && pos_q == 2'd3)
-          ptr_known_q <= 1'b0;
+        if (xfer_end && st_q == ST_RD && bit_q == 4'(ACK_BIT) && pos_q == 2'd3) ptr_known_q <= 1'b0;
         st_q <= start_c ? ST_ADDR : ST_IDLE;
         ack_q <= AK_NONE;
         bit_q <= '0;
@@ -741,28 +729,17 @@ module trl_i2c_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) v.err_valid && !v.wdog_trip |-> experr_q)
   else $error("error report %02h at %04h with no partial word", v.err_code, v.err_addr);
 
-  // byte 3 in, cut before its ACK slot: the word is whole, so it is written
-  a_cut_word_req :
+  // byte 3 cut before its ACK slot: the word is not sent (its request follows the ACK slot's
+  // SCL fall), and one after the cut is stray (a_req_stray)
+  a_cut_word_unsent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_in_wcut |-> v.req_write && v.req_addr == wwin_addr_q && v.req_wdata == wwin_data_q)
+      xfer_end && st_q == ST_WR && wwin_q |-> wwin_n_q == 2'd0 && !v.req_valid)
   else
     $error(
-        "byte 3 of the word at %04h data %08h in, cut before its ACK slot: request %s %04h %08h",
+        "byte 3 of the word at %04h data %08h cut before its ACK slot: %0d write requests",
         wwin_addr_q,
         wwin_data_q,
-        v.req_write ? "write" : "read",
-        v.req_addr,
-        v.req_wdata
-    );
-
-  a_cut_word_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wcut_q |-> wcut_age_q != 8'(ERR_WAIT))
-  else
-    $error(
-        "byte 3 of the word at %04h data %08h in, cut before its ACK slot: no write request within %0d cycles",
-        wwin_addr_q,
-        wwin_data_q,
-        ERR_WAIT
+        wwin_n_q + 2'(v.req_valid)
     );
 
   c_partial_stop :
@@ -775,8 +752,8 @@ module trl_i2c_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) partial_now && bit_q > 4'd1);
   c_cut_byte0 :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      xfer_end && st_q == ST_WR && ws_q == WS_DATA && !wwin_q && pos_q == 2'd0 && bit_q > 4'd1);
-  c_cut_word :
+      xfer_end && st_q == ST_WR && ws_q == WS_DATA && held_bytes == 3'd0 && bit_q > 4'd1);
+  c_cut_byte3 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) xfer_end && st_q == ST_WR && wwin_q);
 
   // ================================================================ reads
