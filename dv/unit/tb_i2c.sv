@@ -296,26 +296,12 @@ module tb_i2c;
     logic [31:0] word;
     int code;
     int n_whole;
-    logic [7:0] cut_b;
-    n_whole = (cut_bits >= 0 && cut_bits < 8) ? data.size() - 1 : data.size();
-    if (cut_bits >= 0) cut_b = {data[data.size()-1][7:1], rstart};  // bit 0 carries the condition
+    n_whole = (cut_bits >= 0) ? data.size() - 1 : data.size();  // a cut byte has no ACK slot
     u_ctrl.address_ptr(ptr);
     bfm_ptr = ptr & 16'hFFFF;
     for (int i = 0; i < n_whole; i++) begin
-      word[8*(i%4)+:8] = (cut_bits == 8 && i == n_whole - 1) ? cut_b : data[i];
-      if (cut_bits == 8 && i == n_whole - 1) begin
-        // a byte counts once its 8 bits are in: byte 3 sends the word, no ACK slot follows
-        if (i % 4 == 3) begin
-          exp_req_q.push_back('{1'b1, bfm_ptr, word});
-          if (write_code(bfm_ptr) == 0) begin
-            exp_mem[bfm_ptr] = word;
-            n_words_written++;
-          end else begin
-            n_words_refused++;
-          end
-          bfm_ptr = (bfm_ptr + 4) & 16'hFFFF;
-        end
-      end else if (i % 4 != 3) begin
+      word[8*(i%4)+:8] = data[i];
+      if (i % 4 != 3) begin
         u_ctrl.send_byte(data[i], ack);
         if (!ack) fail($sformatf("byte %0d of the word at %04h not ACKed", i % 4, bfm_ptr));
         // datapath upset test: flip a held byte after byte 1 of the chosen word
@@ -351,7 +337,7 @@ module tb_i2c;
                           1'b0});
       n_partial++;
     end
-    if (cut_bits > 0) u_ctrl.cut_byte(cut_b, cut_bits, rstart);
+    if (cut_bits > 0) u_ctrl.cut_byte(data[n_whole], cut_bits, rstart);
     else if (rstart) u_ctrl.rstart_cond();
     else u_ctrl.stop_cond();
   endtask
@@ -684,8 +670,8 @@ module tb_i2c;
   endtask
 
   // Write words cut by STOP and by repeated START after k bits of byte i, k = 0, 1, 4, 7, 8
-  // (Slow control: a byte counts once its 8 bits are in, the bits of a cut byte are dropped).
-  // k = 8 cuts in bit 0 before the ACK slot, so byte 3 makes the word whole; k = 0 is the
+  // (Slow control: a byte counts once its ACK slot opens, a byte cut before it is dropped).
+  // k = 8 cuts in bit 0 before the ACK slot, so byte 3 leaves a partial word; k = 0 is the
   // condition's own clock after byte i - 1. Half the cases have a whole word ahead. Then a read
   // from the pointer the cut left, and a whole word at the cut word, read back.
   task automatic test_cut();
