@@ -529,12 +529,13 @@ task automatic test_i2c_cover();
 endtask
 
 // ---------------------------------------------------------------- writes cut inside a byte
-// Slow control: a byte counts once its 8 bits are in, the bits of a cut byte are dropped. Words
+// Slow control: a byte counts once its ACK slot opens, a byte cut before it is dropped. Words
 // cut by STOP and by repeated START after k = 0, 1, 4, 7, 8 bits of byte i = 0..3 (k = 8 in the
 // SCL-high time of bit 0, before the ACK slot; k = 0 the condition's own clock after byte i - 1),
-// half of them behind a whole word. Then a one-byte read from the pointer the cut left (in a new
-// transfer after STOP, after the repeated START), ERR_CODE and ERR_STATUS.I2C, the cut word read
-// back, and a whole word written there through the pins. Against the model, codes and addresses
+// so i bytes count (byte 3 cut: a partial word), half of them behind a whole word. Then a
+// one-byte read from the pointer, left at the cut word (in a new transfer after STOP, after the
+// repeated START), ERR_CODE and ERR_STATUS.I2C, the cut word read back, and a whole word written
+// there through the pins. Against the model, codes and addresses
 // also against the specification; set-up and read-backs by backdoor.
 task automatic test_i2c_cut();
   /*verilator no_inline_task*/
@@ -545,8 +546,6 @@ task automatic test_i2c_cut();
   int unsigned exp_code;
   int ptr;
   int cut_ptr;
-  int at_ptr;  // the pointer the specification leaves
-  int counted;
   int n_cases;
   bit rstart;
   string what;
@@ -574,18 +573,17 @@ task automatic test_i2c_cut();
         run_xings(1);  // the read from the crossing after the write's commit
         reg_read(cut_ptr, old_v, 0);
         i2c_raw_begin();
-        i2c_write_cut(ptr, ops, i, cut_bits[j], rstart, counted);
-        at_ptr = (counted == 4) ? cut_ptr + 4 : cut_ptr;
-        // [R] and one byte: the word's read request shows the pointer (the bus monitor)
-        rd = i2c_op(0, at_ptr, 0, 0);
+        i2c_write_cut(ptr, ops, i, cut_bits[j], rstart);
+        // [R] and one byte: the word's read request shows the pointer, left at the cut word
+        rd = i2c_op(0, cut_ptr, 0, 0);
         i2c_expect_q.push_back(rd);
         u_i2c_ctrl.read_txn(1, rstart, rd_bytes);
         i2c_raw_end();
         if (rd.req_seen && rd_bytes[0] != rd.rsp_rdata[7:0])
           fail($sformatf("%s: byte 0 of the read at %04h %02h on the pins, %02h on the bus", what,
-                         at_ptr, rd_bytes[0], rd.rsp_rdata[7:0]));
+                         cut_ptr, rd_bytes[0], rd.rsp_rdata[7:0]));
         run_xings(2);  // status registers: events of earlier crossings
-        exp_code = (counted >= 1 && counted <= 3) ?
+        exp_code = (i != 0) ?
             {16'(cut_ptr), 8'h00, 8'(rstart ? ERR_PARTIAL_RSTART : ERR_PARTIAL_STOP)} : 0;
         reg_read(REG_ERR_CODE, v, 0);
         if (v != exp_code) fail($sformatf("%s: ERR_CODE %08h, expected %08h", what, v, exp_code));
@@ -593,7 +591,7 @@ task automatic test_i2c_cut();
         if (v[ERRS_I2C] != (exp_code != 0))
           fail($sformatf("%s: ERR_STATUS %02h, I2C expected %0d", what, v, exp_code != 0));
         reg_read(cut_ptr, v, 0);
-        if (counted < 4 && v != old_v)
+        if (v != old_v)
           fail($sformatf("%s: word %04h reads %08h, was %08h", what, cut_ptr, v, old_v));
         reg_write(REG_ERR_CODE, 0, 0);  // also after a wrong report, so the next case starts clean
         reg_write(REG_ERR_STATUS, 32'h1 << ERRS_I2C, 0);
@@ -606,8 +604,8 @@ task automatic test_i2c_cut();
         reg_read(cut_ptr, v, 0);
         if (v != wr_data)
           fail($sformatf("%s: word %04h reads %08h after a whole word %08h", what, cut_ptr, v, wr_data));
-        $display("FIGURE %s: %0d bytes counted, ERR_CODE %08h, pointer at %04h", what, counted,
-                 exp_code, at_ptr);
+        $display("FIGURE %s: %0d bytes counted, ERR_CODE %08h, pointer at %04h", what, i,
+                 exp_code, cut_ptr);
         n_cases++;
       end
     end

@@ -1090,30 +1090,22 @@ module tb_top;
   endtask
 
   // [W ptr][the words of ops][n_bytes bytes of one more word], then a byte cut after cut_bits
-  // bits by STOP or a repeated START (tb_i2c_ctrl cut_byte). A byte counts once its 8 bits are in
-  // (Slow control): cut_bits 8 after byte 3 makes the word whole (written, no ACK slot), after
-  // bytes 0..2 the word partial. counted: the word's bytes, 0..4.
+  // bits by STOP or a repeated START (tb_i2c_ctrl cut_byte). A byte counts once its ACK slot opens
+  // (Slow control), so the cut byte is dropped, also at 8 bits: 1..3 bytes are a partial word.
   task automatic i2c_write_cut(input int ptr, input reg_op ops[$], input int n_bytes,
-                               input int cut_bits, input bit rstart, output int counted);
+                               input int cut_bits, input bit rstart);
     /*verilator no_inline_task*/
-    logic [ 7:0] bytes[$];
-    bit          acks [$];
-    int          addr;
-    int unsigned word;
+    logic [7:0] bytes[$];
+    bit         acks [$];
+    int         addr;
     addr = (ptr + 4 * ops.size()) & 32'hFFFF;
     foreach (ops[k]) begin
       for (int b = 0; b < 4; b++) bytes.push_back(8'(ops[k].data >> (8 * b)));
       i2c_expect_q.push_back(ops[k]);
     end
     for (int b = 0; b <= n_bytes; b++) bytes.push_back(8'(lcg_next(rng)));
-    bytes[bytes.size()-1][0] = rstart;  // bit 0 of the cut byte carries the condition at 8 bits
-    counted = n_bytes + ((cut_bits == 8) ? 1 : 0);
-    if (counted == 4) begin
-      for (int b = 0; b < 4; b++) word[8*b+:8] = bytes[bytes.size()-4+b];
-      i2c_expect_q.push_back(i2c_op(1, addr, word, 0));
-    end
     u_i2c_ctrl.write_txn(ptr, bytes, rstart, acks, cut_bits);
-    if (counted >= 1 && counted <= 3 && locked)
+    if (n_bytes != 0 && locked)
       trl_model_i2c_event(i2c_cond_xing, i2c_cond_phase, I2C_EVENT_SLACK,
                           rstart ? int'(ERR_PARTIAL_RSTART) : int'(ERR_PARTIAL_STOP), addr);
     i2c_check_expect("I2C write cut inside a byte");
