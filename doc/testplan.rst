@@ -116,17 +116,16 @@ i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): 
                     ACK slot is sampled, ACK equal to rsp_ok (no silently dropped write); no
                     request outside a byte 3 or a read word; every refusal with a nonzero
                     code, at the top the codes the address alone gives; PARTIAL_STOP /
-                    PARTIAL_RSTART with the word's address after 1..3 bytes counted (a
-                    byte once its 8 bits are in), no report for a cut inside byte 0; byte
-                    3 in and cut before its ACK slot: the word's write within 64 cycles,
-                    pointer + 4; each read word snapshot by one read at the pointer, its
-                    bits on SDA equal to rsp_rdata; pointer + 4 per word; SDA pulled only
-                    in our slots and never changed while SCL is high; I2C_TIMEOUT and
-                    wdog_trip 2^20 +- 8 cycles after the last SCL edge; a cover per
-                    property. Self-check on a scratch copy (unit bench, seed 1): a dropped
-                    byte-3 write request fires a_wr_ack_after_rsp, a refused write answered
-                    ACK a_wr_ack_rsp, PARTIAL_STOP reported as PARTIAL_RSTART
-                    a_partial_report
+                    PARTIAL_RSTART with the word's address after 1..3 bytes counted (a byte
+                    once its ACK slot opens), no report for a cut inside byte 0; byte 3 cut
+                    before its ACK slot: a partial word and no write request (no whole-word
+                    cut is left); each read word snapshot by one read at the pointer, its
+                    bits on SDA equal to rsp_rdata; pointer + 4 per word; SDA pulled only in
+                    our slots and never changed while SCL is high; I2C_TIMEOUT and wdog_trip
+                    2^20 +- 8 cycles after the last SCL edge; a cover per property.
+                    Self-check on a scratch copy (unit bench, seed 1): a dropped byte-3
+                    write request fires a_wr_ack_after_rsp, a refused write answered ACK
+                    a_wr_ack_rsp, PARTIAL_STOP reported as PARTIAL_RSTART a_partial_report
 formal props        ``trl_formal_props``, ``trl_formal_ctx_props`` (bound): the formal proofs'
                     commit, check, context-store and packer properties as concurrent SVA in
                     every simulation (Formal, Context store proofs)
@@ -535,16 +534,14 @@ i2c_cover      small  a write, a read and the general call to other addresses (n
                       byte flipped after byte 1 of a word (``u_i2c.u_target.held_q``, the
                       target's own name; Test access lists none): byte 3 NACKed, no request,
                       VOTER_MISMATCH_CNT and ERR_STATUS.VOTER checked, then cleared
-i2c_cut        small  a byte counts once its 8 bits are in: write words cut by STOP and by
+i2c_cut        small  a byte counts once its ACK slot opens: write words cut by STOP and by
                       repeated START after k = 0, 1, 4, 7, 8 bits of byte i = 0..3, 40 cases (k =
                       8 in the SCL-high time of bit 0, before its ACK slot; k = 0 the condition's
-                      own clock after byte i - 1), half behind a whole word: ERR_CODE (code,
-                      address) and ERR_STATUS.I2C (nothing for a cut inside byte 0, a partial
-                      word for 1..3 bytes counted, none for byte 3 in: the word is written); a
-                      one-byte read from the pointer the cut left (a new transfer after STOP, the
-                      repeated START's); the cut word read back; a whole word there through the
-                      pins. A known failure: the cuts after the 8 bits of byte 0 and of byte 3
-                      (the target does not count a byte cut before its ACK slot)
+                      own clock after byte i - 1), so i bytes count, half behind a whole word:
+                      ERR_CODE (code, address) and ERR_STATUS.I2C (nothing for a cut inside byte
+                      0, a partial word at the word for i = 1..3); a one-byte read from the
+                      pointer, at the cut word (a new transfer after STOP, the repeated START's);
+                      the cut word read back unchanged; a whole word there through the pins
 =============  =====  ============================================================================
 
 The trl_i2c unit bench runs the same 40 cuts against its own bookkeeping as its part ``cut``
@@ -650,8 +647,8 @@ skipped               a_armed_from_checking (a full CHECKING pass     ctx_swap_n
 no silently dropped   ``trl_i2c_checker``: a_wr_req_match,            i2c_regs, i2c_partial,
 write                 a_wr_req_once, a_req_stray, a_wr_ack_rsp,       i2c_config, i2c_spikes, i2c_ops,
                       a_wr_ack_after_rsp, a_partial_report,           regs, regs_phase9, config,
-                      a_partial_due, a_cut_word_req,                  ctx_abort_armed, i2c_cut,
-                      a_cut_word_due; ``trl_ctx_checker``:            unit_i2c
+                      a_partial_due, a_cut_word_unsent;               ctx_abort_armed, i2c_cut,
+                      ``trl_ctx_checker``:                            unit_i2c
                       a_ctx_write_answer (every context and
                       ALIGN_DELAY write answered by the refusal
                       rules)
