@@ -752,7 +752,8 @@ module trl_i2c_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) partial_now && bit_q > 4'd1);
   c_cut_byte0 :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      xfer_end && st_q == ST_WR && ws_q == WS_DATA && held_bytes == 3'd0 && bit_q > 4'd1);
+      xfer_end && st_q == ST_WR && ws_q == WS_DATA && held_bytes == 3'd0 && bit_q > 4'd1 &&
+          !(byte_open && pos_q == 2'd0));  // not the pointer's low byte
   c_cut_byte3 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) xfer_end && st_q == ST_WR && wwin_q);
 
