@@ -1120,6 +1120,12 @@ module tb_top;
                           rstart ? int'(ERR_PARTIAL_RSTART) : int'(ERR_PARTIAL_STOP),
                           (ptr + 4 * ops.size()) & 32'hFFFF);
     i2c_check_expect("I2C write");
+    i2c_check_acks(ptr, ops, acks);
+  endtask
+
+  // Bytes 0..2 of every word ACKed; byte 3 answered as the model answers the word's write.
+  task automatic i2c_check_acks(input int ptr, input reg_op ops[$], input bit acks[$]);
+    /*verilator no_inline_task*/
     foreach (acks[i]) begin
       if (i % 4 != 3 && !acks[i])
         fail($sformatf("I2C byte %0d of the word at %04h not ACKed", i % 4, (ptr + 4 * (i / 4)) & 32'hFFFF));
@@ -1152,16 +1158,7 @@ module tb_top;
       trl_model_i2c_event(i2c_cond_xing, i2c_cond_phase, I2C_EVENT_SLACK,
                           rstart ? int'(ERR_PARTIAL_RSTART) : int'(ERR_PARTIAL_STOP), addr);
     i2c_check_expect("I2C write cut inside a byte");
-    foreach (acks[i]) begin
-      if (i % 4 != 3 && !acks[i])
-        fail($sformatf("I2C byte %0d of the word at %04h not ACKed", i % 4, (ptr + 4 * (i / 4)) & 32'hFFFF));
-    end
-    foreach (ops[k]) begin
-      if (ops[k].req_seen && acks[4*k+3] != (ops[k].model_err == 0))
-        fail($sformatf("I2C word %04h data %08h: %s on byte 3, the model's answer %02h",
-                       ops[k].addr, ops[k].data, acks[4*k+3] ? "ACK" : "NACK", ops[k].model_err));
-      ops[k].done = 1;
-    end
+    i2c_check_acks(ptr, ops, acks);
   endtask
 
   // [W ptr] rSTART (or the caller's repeated START) [R][the words of ops] STOP.

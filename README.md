@@ -178,8 +178,9 @@ Weaknesses found:
 - The model resolves counters and status per crossing: tests read them a crossing after an event
   or clear and mask the bits the specification leaves open (CTX_STATUS, STAGE_CRC and watchdog
   reads in the restart and watchdog tests).
-- Slow control does not say whether a write cut inside byte 0 of a word gives a partial-word
-  report; the checker takes either and no test provokes it.
+- The I2C checker loads the pointer at the 8th bit of the pointer's low byte, while a byte
+  counts only from its ACK slot (Slow control): a cut in that bit would give the checker a wrong
+  pointer for a later read; no test cuts a pointer byte.
 - Bound checkers are on only once reset is applied; the context store's sequence and ownership
   properties pause after a backdoor write until IDLE, the hand-over checkers across a phase restart.
 - Bench speed: DUT writes from test tasks take about half the CPU of small i2c_ops and large
