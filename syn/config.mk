@@ -46,5 +46,6 @@ export TNS_END_PERCENT = 100
 # After DRT-9419 (a far-missed clock stops the router): no repair between global and detailed route.
 export SKIP_INCREMENTAL_REPAIR = 1
 # Hold is repaired only at CTS, on placement parasitics, which the routed wires miss by a few ps
-# (trl_pack_lane: -1.2 ps at BC with no margin). Repair to +10 ps: a repair margin, not a constraint.
-export HOLD_SLACK_MARGIN = 10
+# (trl_pack_lane: -1.2 ps at BC with no margin; trl_in_module: -2.9 ps with 10, a register into the
+# ring RAM's read address). Repair to +20 ps: a repair margin, not a constraint.
+export HOLD_SLACK_MARGIN = 20
