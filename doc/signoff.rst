@@ -389,7 +389,7 @@ pnr-synth-BUILD.BLOCK`` runs only its synthesis and the TMR check), from the sam
 uncertainty), 500 ps input and output delays on every port, no timing exception (the reset nets
 are buffered by the flow like any other); 40 % core utilization, placement density 0.60; ring RAMs
 as ``fakeregfile_128x64`` macros (halo 2 um); corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
-25 C); hold repaired at clock-tree synthesis to a 10 ps margin (HOLD_SLACK_MARGIN: a repair
+25 C); hold repaired at clock-tree synthesis to a 20 ps margin (10 ps for the rows routed before trl_in_module's first attempt; HOLD_SLACK_MARGIN: a repair
 margin, since that repair works on placement parasitics and trl_pack_lane routed 1.2 ps, then
 0.1 ps, short at BC without it); no repair between global and detailed routing
 (SKIP_INCREMENTAL_REPAIR, after DRT-9419 on a far-missed clock). ``syn/corners.tcl`` then reads the extracted parasitics for setup WNS, TNS and
@@ -427,6 +427,10 @@ none for trl_regfile_cal, one of 48 fields per module).
    trl_ctx_commit (small) | unit of trl_ctx | 8,762 | 1,215.7 | 41.9 % | +609.7 | 0.0 | +1081.0 | 0.0 | +9.8 | 0 | yes | 2.290 | 3.910 | 14.31 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_ctx_commit``
    trl_pack (small) | whole | 12,797 | 1,669.6 | 43.5 % | +1102.7 | 0.0 | +1544.0 | 0.0 | +6.7 | 0 | yes | 2.940 | 4.700 | 18.38 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_pack``
    trl_fmt (small) | whole | 13,337 | 1,649.1 | 44.5 % | +1115.0 | 0.0 | +1581.9 | 0.0 | +7.4 | 0 | yes | 2.210 | 3.560 | 13.81 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_fmt``
+   trl_regfile_cal (small) | unit of trl_i2c | 373 | 46.6 | 45.7 % | +1529.3 | 0.0 | +1758.0 | 0.0 | +24.0 | 0 | yes | 0.044 | 0.069 | - | eddc6cd | ``make pnr PNR_BLOCKS=small.trl_regfile_cal``
+   trl_ctx_scrub (small) | unit of trl_ctx | 4,857 | 745.1 | 48.4 % | +894.1 | 0.0 | +1194.4 | 0.0 | +38.2 | 0 | yes | 0.977 | 1.590 | 24.43 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_ctx_scrub``
+   trl_mac_l1 (small) | unit of trl_mac | 44,259 | 5,500.1 | 41.7 % | +541.1 | 0.0 | +1308.8 | 0.0 | +1.7 | 0 | yes | 12.200 | 19.800 | 305.00 (1) | c3c550b | ``make pnr PNR_BLOCKS=small.trl_mac_l1``
+   trl_in_module (small), first attempt: **hold miss** | unit of trl_in | 16,823 | 2,186.8 | 44.0 % | +668.3 | 0.0 | +1488.4 | 0.0 | **-2.9** (BC; TNS -10.0) | 0 | yes | 12.800 | 19.800 | 320.00 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_in_module``
 
 Which rows cover which unit of trl_top (size taken, instances small / large); the logic in no row,
 with its size in the whole small top's synthesis (Synthesis: ``make synth SYN_BUILD=small``, RTL
@@ -465,21 +469,26 @@ first attempt, ``make -C syn pnr-small.trl_mac_l1``, e39f618):
    :delim: |
 
    block (small) | cells | area um2 | TMR check | synthesis wall time
-   trl_regfile_cal | 267 | 42.1 | PASS: 1 register, 20 bits | 32 s
-   trl_ctx_scrub | 3,121 | 619.6 | PASS: 3 registers, 68 bits | 45 s
    trl_ctx_scrub_staging | 3,418 | 647.2 | PASS: 3 registers, 68 bits | 54 s
    trl_ctx_acc | 5,743 | 672.8 | PASS: 3 registers, 79 bits | 1 min 33 s
    trl_regfile_read | 7,164 | 759.0 | skipped: no triplicated register in its RTL | 1 min 7 s
-   trl_in_module | 14,173 | 1,986.5 (its ring RAM macro included) | PASS: 2 registers, 17 bits | 1 min 56 s
    trl_regarray | 37,517 | 5,495.1 | skipped: no triplicated register in its RTL | 1 min 27 s
-   trl_mac_l1 | 42,089 | 5,286.1 | failed: no triplicated register in its RTL (before the skip list had it) | 4 min
    trl_mac_l2 | 57,174 | 7,215.0 | skipped: no triplicated register in its RTL | 5 min 16 s
 
-Peak memory of each synthesis 0.3 to 0.4 GB; trl_in_module is of the RTL before the change queued
-for it. The queue's first attempt of trl_mac_l1 stopped at that TMR check, which fails a block with
+Peak memory of each synthesis 0.3 to 0.4 GB (trl_in_module 14,173 cells there, of the RTL before
+its per-module phase control). The queue's first attempt of trl_mac_l1 stopped at that TMR check, which fails a block with
 no triplicated register unless ``syn/Makefile`` lists it (TMR_FREE); the datapath blocks
 trl_mac_l1, trl_mac_l2, trl_regarray and trl_regfile_read are now listed. Run times at NUM_CORES 5 beside the other work: trl_ctx_commit 27
-min, trl_pack 39 min, trl_fmt 29 min (5.0 GB peak). Not run (README, Known issues): floorplan to
+min, trl_pack 39 min, trl_fmt 29 min (5.0 GB peak), trl_mac_l1 2 h 21 min (detailed routing 1 h
+37 min, 13.5 GB: 10,734 violations after its first pass, 0 after the eighth), trl_in_module 41
+min, trl_regfile_cal 5 min, trl_ctx_scrub 13 min.
+
+trl_in_module's first attempt misses hold by 2.9 ps at BC (two endpoints, TNS -10.0 ps): the read
+beat, now a flop of the module (``rd_beat_q``), drives the ring RAM macro's read address through
+the three hold buffers the clock-tree step added to a 10 ps margin; against the macro's 50 ps
+hold time and its later clock the routed wires leave -2.9 ps. The flow's repair margin is now 20
+ps (``HOLD_SLACK_MARGIN``, a repair margin, not a constraint); the second attempt on it is queued,
+not run. Rows before that change were routed with the 10 ps margin. Not run (README, Known issues): floorplan to
 final report of the blocks above. Not attempted: the whole top, the large trl_pack and trl_fmt.
 
 Netlist tests
