@@ -87,11 +87,11 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 
 | figure | measured | make target, commit |
 |---|---|---|
-| tests | **passed**: top level 196 of 196 runs, every frame against the model (5,361 s of simulator CPU); `model-test` 344 of 344; unit benches 12 of 12; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 | `make ci`, 225003e; `make test-long`, 5dcd56a |
-| coverage | lines 697/721, 96.7 %; branches 521/538, 96.8 %; every unit 90 % or more; cover bins 875 hit, 5 excluded (with reasons), 0 neither | `make coverage`, 225003e |
-| formal | 13 of 13 PASS, 435 s; the two long proofs PASS, 72 s and 220 s | `make formal`, 225003e; `make formal-ctx-long`, the same RTL |
-| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived (180 s) | `make mutants`, 225003e |
-| CI time | 2,641 s (44.0 minutes) on 8 cores, 9,774 s of CPU; aim half an hour: missed | `.ci/run`, 225003e |
+| tests | **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 | `make ci`, c8ba35b; `make test-long`, 5dcd56a |
+| coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
+| formal | 13 of 13 PASS, 389 s; the two long proofs PASS, 72 s and 220 s | `make formal`, c8ba35b; `make formal-ctx-long`, RTL of 225003e |
+| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
+| CI time | 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 11 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more; trl_in_module routed, hold -2.9 ps at BC (a miss, first attempt); trl_mac_l2, trl_regarray, trl_ctx_acc, trl_ctx_scrub_staging, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c (trl_pack_lane 1b446e5) |
 | netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt (trl_i2c_target, trl_health and trl_pack weak); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a; bench 200c17b (a0ee9a9 for trl_health's upsets) |
@@ -99,7 +99,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 ## Known issues
 
 Release 1.0 is not made: its gate is not met (layout of every block, the full-size top's data-path
-timing, the whole-top netlist smoke, the CI time aim).
+timing, the whole-top netlist smoke).
 
 Not yet built or not yet run:
 - `make pnr`: eleven small blocks routed clean (Sign-off figures, Place and route), three of them
@@ -134,8 +134,8 @@ Not yet built or not yet run:
   (trl_ctx_commit, trl_ctx_clear, trl_in, trl_health, register file).
 - The platform's `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes
   into memory, so the netlist tests use `dv/gls/fakeregfile_128x64.v`.
-- `make test-long` (the large build through the I2C pins) passed on 5dcd56a, before this landing's
-  RTL fixes; not rerun on them.
+- `make test-long` (the large build through the I2C pins) passed on 5dcd56a; not rerun on the
+  later RTL (a run on 52edb22 was stopped in its bench build to free memory for routing).
 - Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
   model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
   on (they pause for a COPY cut by a restart).
@@ -153,9 +153,8 @@ Failing tests (`dv/tests/known_fail.txt`): none (those found and fixed this land
 figures, Tests and targets).
 
 Missed or unmeasured targets:
-- CI time: 44.0 minutes on 8 cores (aim: half an hour; 37.8 minutes at the previous landing,
-  with 18 runs fewer), the bench builds alone 1,739 s; on 2 cores at least 81 minutes from the CPU
-  time (9,774 s), estimated, not measured: inside the 120-minute limit, not well inside it.
+- CI time on 2 cores: not measured; at least 77 minutes from the CPU time (9,241 s), inside the
+  120-minute limit, not well inside it.
 - `make pnr`, the full-size timing and the netlist tests: above.
 
 Weaknesses found:
