@@ -15,7 +15,198 @@ benches 15 of 15 (trl_pack N = 12, 4, 3 and trl_i2c ``all`` and ``cut``, three s
 instrumented), top level **202 of 202 runs passed** (``dv/tb/tests.txt``, 5,376 s of simulator
 CPU), every frame of every run against the model, no known failure; ``make mutants`` 28 killed,
 1 equivalent, 1 waived, 0 survived; coverage as below with cover bins 879 hit, 5 excluded, 0
-neither hit nor excluded. The instrumented unit I2C bench
+neither hit nor excluded.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   target (requirements' figure) | measured | measured by
+   latency: every packet six crossings after its input | 298 impulses, 6..6 crossings; every other run's frames against the model's fixed latency; ``lane_sof_o`` every 10 cycles (bound checker) | ``make test`` (``large/latency``, ``align_delay``, ctx tests, ``trl_top_checker``)
+   fairness: packet within its guarantee never truncated (module 0 full, others 40 %) | 0 truncated | ``make test`` (``large/fairness``)
+   fairness: spread of bits above the guarantee between modules truncated in every crossing of 4,096 saturated crossings, at most 100 | 6 (module 0 full, rest 40 %), 6 (all saturated), 12 (all saturated, module 5 quarantined), 6 (modules 0 and 1 full, rest 40 %) | ``make test`` (``large/fairness``)
+   the same with RESYNC (the deficit-rule review) | large, all full: RESYNC every 255: 6; every 237: 12; every 3: 6; module 0 quarantined, RESYNC every 7: 12; small, all full, RESYNC every 227: 12 (the L > G reading gives the same figures on these loads) | ``make test`` (``large/fairness_resync``, ``small/fairness_resync``)
+   fairness, deviation from each module's fair share of the partial round, spread at most 100 | 12 (review case), 6 on the four loads | ``make test`` (``large/fairness_share``); ``unit_pack``
+   deficit bound (N - 1) S / 2 | the review's pattern reaches 2.096 S (large) and 1.000 S (small), RTL equal to the model at every change; proved at N = 3 | ``make test`` (``deficit_pattern``); ``make formal`` (pack_deficit)
+   accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512), seeds 1 and 2 | ``make test`` (``large/accuracy``)
+   single-bit context upsets, one per 1,000 crossings, change no output bit | REPORT_CORRECTED clear: 5 flips in 6,000 crossings, 0 of 5,988 frames differ; set: C on the model's 6 packets | ``make test`` (``large/ctx_upset_single``, small seeds 1..3)
+   a double-bit upset quarantines only its module within two crossings of detection | 12 flips, one per module: 0 or 1 crossing to the first quarantined frame, only its module's MOD_STATE bit set | ``make test`` (``large/ctx_upset_double``)
+   a module's packets depend only on its own inputs and context | module 10 corrupted: 4,039 packets of the others equal, 0 violations; quarantined: 4,049, 0 | ``make test`` (``large/ctx_isolation``, ``small/ctx_isolation``)
+   an upset in one copy of triplicated state, in the reset tree, or in the clear FSM changes no output bit and counts | frames unchanged; every flip counted in VOTER_MISMATCH_CNT (``clear_upset``: every bit of the clear FSM's registers in three engine states) | ``make test`` (``upset``, ``reset_upset``, ``upset_wide``, ``regs_upset``, ``clear_upset``)
+   operator calls through the pins: ctx_stage (720-byte image, STAGE_CRC), ctx_commit at-orbit, ctx_quarantine, ctx_clear with every word read back as zero | small build: SWAP at the model's crossing, RESULT COMMITTED; CLEAR_DONE, every word read 0; 220,238 and 209,410 frames, 0 mismatches (799 and 761 bytes on the pins) | ``make test`` (``small/i2c_ops``, ``small/i2c_ops_clear``)
+   a write to a reserved address or a locked context is refused with NACK and a sticky code; I2C events (partial words, time-out) in ERR_CODE and ERR_STATUS | against the model, through the pins; refused context-window reads answered with their code (small build) | ``make test`` (``i2c_regs``, ``i2c_partial``, ``i2c_wdog``, ``ctx_read_refused``, ``ctx_read_reserved``); ``unit_i2c``
+   SWAP unreachable without a passing check; the packer's guarantee and no lost or duplicated packet (3 modules) | proved unbounded, every frame (Formal) | ``make formal``
+   no reset needed after a transient: a phase forced outside 0..9 | ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
+
+``make test-long`` (outside CI; the large build's runs through the I2C pins), commit 5dcd56a
+(before this landing's RTL fixes), nice 19 beside the other work: **3 of 3 passed**, 6,684 s of
+simulator CPU. ``i2c_ops`` (2,476 s of CPU): ctx_stage, COMMIT 5 requested in crossing 212,145,
+SWAP at aligned crossing 212,159, 799 bytes on the pins; ``i2c_ops_clear`` (2,237 s): 761 bytes;
+``i2c_regs`` (1,972 s): 695 bytes; every frame against the model.
+
+Found by new tests of this landing and fixed where the specification put the fault:
+``voter_cycles`` (trl_health: VOTER_MISMATCH_CNT counted the cycle a unit's report arrived, 2 to 5
+cycles after the upset by unit; the reports now arrive aligned, 4 cycles after it, so it counts
+the cycles in which copies differ), ``restart_ctx`` (trl_ctx_clear: a module clear's wait counted
+phase-1 stamps, not steps, and started a step early after a restart), ``restart_miss`` (trl_in: a
+missing beat of an arrival cut by a restart was judged only with its last beat, so never counted),
+``ctx_clear_phase`` (trl_ctx_commit: a module CLEAR on phase 0 of a RETURN step that starts no
+staging zeroing was refused as clear busy, the cause of an earlier walk's disagreement; model:
+RETURN ended only with the clear engine free), ``ctx_load_scrub`` (model: a backdoor bank load
+took effect at phase 0 of the newest crossing, not on its cycle; Test access now rules that a
+scrub write-back under way writes its old word over a load). The specification now settles the
+training reads (TRAIN_LEN in force at the window's start, the frames of a window held by a fault,
+TRAIN_DROP_CNT at a restart: ``train_len``, ``train_restart``, ``train_wdog``) and the phase
+restart's cut work (``restart_ctx``). The copy checks compare what the specification requires:
+``a_copy_write`` each copy row at the write port, ``a_copy_equal`` decoded data at RETURN (a
+planted copy fault, one bit wrong in a word of each row or a row not copied, still fires them).
+New directed tests hit the last open cover bins (``ctx_cov_bcr_clear``, ``ctx_cov_corr_test``,
+``i2c_cover``, ``i2c_wdog_high``, the unit I2C bench's ``broken`` part).
+
+Found by the previous landing's new tests and fixed: ``large/ctx_read_refused`` (model: ERR_CODE
+and ERR_STATUS.REG clears act at once), ``ctx_cov_poison`` (model: POISON_SWAPPED recorded when
+seen), ``cover_walk`` (model: row 8's parameter word is in both views), ``phase_restart`` small
+(trl_fc: a strobe judged by the phase shown on the next cycle) and large (trl_pack: a descriptor
+handed over on a phase forced on phase 9 was sent in crossing 1 of the new lock).
+
+Formal
+======
+
+``make formal`` (in CI) runs SymbiYosys on the formal build (3 modules, ``TRL_BUILD_FORMAL3``); each
+property is also bound as concurrent SVA in the simulation benches. Times are from an earlier
+clean-clone CI run (one job, beside the bench builds; 13 of 13 in 319 s; 389 s in the run of
+c8ba35b), except the long ones.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   proof | property | engine, depth | result, time
+   pack_deficit | for every set of j modules the deficits sum to at most j (N - j) S / 2, so every deficit within (N - 1) S / 2; sum 0 | k-induction, unbounded | PASS, 18 s
+   pack_alloc | allocation of every frame: overload, wants, grants, lengths within C, guarantee kept | k-induction, unbounded | PASS, 10 s
+   pack_build | packet building of every frame: every packet once, in module order, its top-ranked latents, packets within their guarantee whole | k-induction, unbounded | PASS, 65 s
+   pack_lane | lane striping of every frame, every lane word and ``lane_sof_o``, frame zero-filled to C | k-induction, unbounded | PASS, 20 s
+   pack_rank_lemma | the rank order the packet stage relies on | bmc, bitwuzla | PASS, 61 s
+   commit_free, commit_free_copy | SWAP only from ARMED, ARMED only after CHECKING passed; also with one state copy free | abc pdr, unbounded | PASS, 12 s, 21 s
+   commit_cover_free | SWAP reachable | cover, bitwuzla | PASS, 14 s
+   ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
+   ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
+   ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
+   commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
+   commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s
+   commit_progress_bound_free (``make formal-ctx-long``) | IDLE before step j + 16 | abc pdr, unbounded | PASS, 806 s (shared machine)
+   commit_progress_clear_free (``make formal-ctx-long``) | CLEAR N done at (s + 2, 0), a module CLEAR by (s + 5, 0) | abc pdr, unbounded | PASS, 438 s (shared machine)
+
+The packer proofs were rerun after this landing's trl_pack change (no frame in the locking
+crossing), whose pack_lane induction needed two harness lemmas (below). SWAP after
+a passing check composes ctx_check with commit_free by assume-guarantee (Top-level testplan,
+Context store proofs). Each proof was seen to fail on a planted fault in a scratch copy of
+``rtl/`` (the Top-level testplan lists them).
+
+Open (README, Known issues): the commit FSM with the real check in the loop (commit_check) does
+not close, so SWAP after a passing check stands on assume-guarantee (ctx_check with commit_free);
+the check's CRC update is proved on unit vectors and is linear by construction, not proved so by
+the tool; ctx_check_row_pairs (undecided, step 5) and ctx_check_ref (open at PDR frames 15 and 19)
+run by name only; the packer's first-frame checks (pack_guarantee_free and the rest) were not
+rerun after the packer's stage proofs replaced them. pack_lane's induction rests on two harness
+lemmas (the timing event is valid from crossing 1 of a lock; a frame needs a non-zero crossing
+count). Formal rests on written arguments in three places: the packer's whole-packet and chain
+checks follow from its one-slot check over every choice of module and slot; the descriptor rules
+at the packer's port are assumed (trl_fmt's side is checked in simulation); the deficit bound of
+the large and small builds is the Packer section's proof (Interface specification), checked
+exhaustively at N = 3 only. The carpool reference in that section was read in summary only.
+
+Coverage
+========
+
+``make coverage`` (in CI; the test list's runs are its runs) merges the coverage files of the
+202 runs of both builds and the unit benches' runs with verilator_coverage and sums its
+design-unit report per unit (``dv/cov/cov_units.py``); verilator_coverage's own points (``line``:
+blocks, ``branch``: arms). Exclusions, each with its reason: ``dv/cov/cov_waivers.vlt`` (constant
+functions evaluated at elaboration only, among them trl_ctx_check's CRC and range-mask tables; the
+deficit clamps the Packer section's bound keeps out of reach). A unit, the total or the cover bins
+below goal pass only as a listed miss (``miss`` lines of ``dv/cov/waivers.txt``), printed as one.
+The sums leave out the bench code of ``dv/sva`` (checkers, formal properties and, from this
+landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of c8ba35b:
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   unit | lines | branches
+   trl_fc | 20/20, 100.0 % | 14/14, 100.0 %
+   trl_in | 18/18, 100.0 % | 38/38, 100.0 %
+   trl_mac | 39/39, 100.0 % | 46/46, 100.0 %
+   trl_fmt | 16/16, 100.0 % | 14/14, 100.0 %
+   trl_pack | 126/126, 100.0 % | 101/104, 97.1 %
+   trl_ctx | 150/155, 96.8 % | 137/144, 95.1 %
+   trl_i2c with the register file | 127/133, 95.5 % | 157/164, 95.7 %
+   trl_health | 17/17, 100.0 % | 24/24, 100.0 %
+   shared: trl_top, reset tree, TMR register | 195/209, 93.3 % | 0/0
+   **total** | **708/733, 96.6 %** | **531/548, 96.9 %**
+
+Cover bins (the context cross, 336 bins: commit state x the target quarantined or not x fc class x
+clear busy x training, since which bank an active target reads is fixed by the commit state and
+checked by ``a_view_bank``; the register cross, 360 bins; the bound checkers' cover properties):
+in the CI run of c8ba35b **879 hit, 5 excluded** (the unit I2C bench's copies of the
+register-map and backdoor covers, which only the top has), **0 neither hit nor excluded**; the
+I2C checker's cut covers (``c_cut_bits``, ``c_cut_byte0``, ``c_cut_byte3``) are hit by
+``i2c_cut`` and the unit bench's ``cut`` part. At 36b9bc7 three bins were left that earlier runs
+had reached by chance (two context cross bins, one register cross bin); commit 225003e added them
+to ``ctx_cov_bcr_clear`` and ``ctx_cov_corr_test``. New directed tests of this landing hit the 16
+bins the previous landing left open (Tests and targets). The ``cover_walk`` runs (10 seeds) walk
+the commit FSM through every state under every fast-command class. The uncovered lines and arms
+are written to ``build/cov/holes.txt`` (99 in that run; in trl_ctx: the re-checks of a command
+when it is applied, read as out of reach since a command is checked when requested and only one
+is pending (Commands; not proved), the step counter's saturation, past every watchdog bound, and
+the ``return`` arms of ``state_class``, which Verilator counts as unrun although every arm runs).
+
+Mutants
+=======
+
+``make mutants`` (in CI, after the coverage report): the 30 rows of ``dv/mutants/mutants.tsv``,
+one-line RTL faults (deliberate test bugs) drawn once with shuf across the units, half in control
+logic. Every row runs on one scratch copy of the small top bench, every fault behind its own
+``+MUTANT`` select, built without coverage at -O0. Each row's test first runs on that copy with no
+fault selected; then the proofs and the rows of every unit whose unmutated runs passed, with
+``+MAX_ERRORS=1`` (a killed run ends at its first error). The target prints each row's verdict and the
+counts per unit, and fails on a survivor neither proved equivalent (eqy, ``dv/mutants/eqy/``) nor
+waived (at most two), on a row without a verdict and on a unit whose unmutated run failed.
+
+This landing's clean-clone CI run (``make mutants`` inside ``make ci``, commit 36b9bc7, 8 jobs):
+**28 killed, 1 equivalent (M19, eqy), 1 waived (M08: seg_lo of lanes 77..79 has no reader),
+0 survived, 0 without a verdict**; 268 s wall, 632 s CPU (schema build 347 s, runs and the
+proof 285 s, as the runner prints them; one scratch copy holds every row behind its select). The
+previous landing's run (839622a): the same verdicts, 222 s, 576 s CPU. The table's result column is of the complete run of
+commit 051e10e (``make mutants MUT_JOBS=2``, 690 s wall, 884 s CPU on the loaded machine), with the
+same verdicts.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   unit | rows | verdicts
+   trl_in | 4 | 4 killed
+   trl_mac | 4 | 3 killed, M08 waived
+   trl_fmt | 2 | 2 killed
+   trl_pack | 4 | 4 killed
+   trl_fc | 4 | 4 killed
+   trl_ctx | 4 | 3 killed, M19 equivalent
+   trl_i2c | 4 | 4 killed
+   trl_health | 4 | 4 killed
+
+Units whose share is still to come: none. Each unit's share of the 30 is the draw's (4 rows,
+trl_fmt 2), not its size: by RTL lines (neither blank nor comment) the 30 would give trl_ctx 11.5,
+trl_i2c 6.8, trl_pack 3.5, trl_mac 3.2, trl_in 1.7, trl_fc 1.4, trl_health 1.1, trl_fmt 0.7; the
+lines are drawn once and not redrawn (README, Known issues).
+
+Against the earlier 2,130 s: the trl_pack and trl_i2c unit-bench copies are gone, as M11..M14,
+M23 and M25 moved to tests of the small top bench that kill them (random_wide, smoke,
+i2c_config with one access), and M22 from secded (72 s unmutated) to ctx_upset_staging (8 s); M19's
+proof joins the bits of each net into one partition (62 partitions, 43 s CPU, from 1,531 and
+235 s). The trl_i2c unit bench then cost 1,090 s to build because every task of the bench and of
+the shared I2C controller was inlined into one process (29 MB of C++ from 0.7 MB of source). Its
+tasks and the controller's are no longer inlined: the instrumented build
 (``build/cov/unit_i2c/Vtb_i2c`` of ``make cov-unit-build``, TB_JOBS=2, load 21) takes 67 s of CPU
 against 1,488 s for commit 95236bf on the same machine, largest C++ file 0.65 MB against 9.9 MB;
 the three seeds print the same lines.
