@@ -130,8 +130,8 @@ Not yet built or not yet run:
   takes 0.47 s a cycle on the whole top), so their 12 flips show only that one copy leaves the
   outputs alone; its negative control is one register (ORBIT_LEN); trl_health's upset run has no
   mismatch output and seldom reads a counter; the small top's synthesis and netlist runs and the
-  routed trl_ctx_clear, trl_ctx_commit and trl_health are of the RTL before this landing's fixes
-  (trl_ctx_commit, trl_ctx_clear, trl_in, trl_health, register file).
+  routed trl_ctx_clear, trl_ctx_commit and trl_health are of the RTL before later fixes
+  (trl_ctx_commit, trl_ctx_clear, trl_in, trl_fc, trl_health, register file).
 - The platform's `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes
   into memory, so the netlist tests use `dv/gls/fakeregfile_128x64.v`.
 - `make test-long` (the large build through the I2C pins) passed on 5dcd56a; not rerun on the
@@ -174,7 +174,8 @@ Weaknesses found:
   upset to the relock; no upset shown on phase 0 is run.
 - Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health events and its two
   mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
-  read snapshot, trl_in's two cut-arrival flops): an upset spoils one frame, count, deficit update
+  read snapshot, trl_in's cut-arrival flop and each module's read, decode and load copies of the
+  phase control): an upset spoils one frame, count, deficit update
   or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a cycle.
 - A backdoor load within 3 cycles after a flip into the same row loses its word to the pending
   scrub write-back (Test access rules so); tests that then commit rewrite the word.
