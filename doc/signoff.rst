@@ -424,6 +424,7 @@ none for trl_regfile_cal, one of 48 fields per module).
    trl_fmt (small) | whole | 13,337 | 1,649.1 | 44.5 % | +1115.0 | 0.0 | +1581.9 | 0.0 | +7.4 | 0 | yes | 2.210 | 3.560 | 13.81 (4) | 5dcd56a | ``make pnr PNR_BLOCKS=small.trl_fmt``
    trl_regfile_cal (small) | unit of trl_i2c | 373 | 46.6 | 45.7 % | +1529.3 | 0.0 | +1758.0 | 0.0 | +24.0 | 0 | yes | 0.044 | 0.069 | - | eddc6cd | ``make pnr PNR_BLOCKS=small.trl_regfile_cal``
    trl_ctx_scrub (small) | unit of trl_ctx | 4,857 | 745.1 | 48.4 % | +894.1 | 0.0 | +1194.4 | 0.0 | +38.2 | 0 | yes | 0.977 | 1.590 | 24.43 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_ctx_scrub``
+   trl_ctx_scrub_staging (small) | unit of trl_ctx | 5,282 | 783.0 | 48.8 % | +878.0 | 0.0 | +1188.8 | 0.0 | +30.1 | 0 | yes | 0.967 | 1.570 | 6.04 (4) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_ctx_scrub_staging``
    trl_mac_l1 (small) | unit of trl_mac | 44,259 | 5,500.1 | 41.7 % | +541.1 | 0.0 | +1308.8 | 0.0 | +1.7 | 0 | yes | 12.200 | 19.800 | 305.00 (1) | c3c550b | ``make pnr PNR_BLOCKS=small.trl_mac_l1``
    trl_in_module (small), first attempt: **hold miss** | unit of trl_in | 16,823 | 2,186.8 | 44.0 % | +668.3 | 0.0 | +1488.4 | 0.0 | **-2.9** (BC; TNS -10.0) | 0 | yes | 12.800 | 19.800 | 320.00 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_in_module``
 
@@ -464,7 +465,6 @@ first attempt, ``make -C syn pnr-small.trl_mac_l1``, e39f618):
    :delim: |
 
    block (small) | cells | area um2 | TMR check | synthesis wall time
-   trl_ctx_scrub_staging | 3,418 | 647.2 | PASS: 3 registers, 68 bits | 54 s
    trl_ctx_acc | 5,743 | 672.8 | PASS: 3 registers, 79 bits | 1 min 33 s
    trl_regfile_read | 7,164 | 759.0 | skipped: no triplicated register in its RTL | 1 min 7 s
    trl_regarray | 37,517 | 5,495.1 | skipped: no triplicated register in its RTL | 1 min 27 s
@@ -476,7 +476,7 @@ no triplicated register unless ``syn/Makefile`` lists it (TMR_FREE); the datapat
 trl_mac_l1, trl_mac_l2, trl_regarray and trl_regfile_read are now listed. Run times at NUM_CORES 5 beside the other work: trl_ctx_commit 27
 min, trl_pack 39 min, trl_fmt 29 min (5.0 GB peak), trl_mac_l1 2 h 21 min (detailed routing 1 h
 37 min, 13.5 GB: 10,734 violations after its first pass, 0 after the eighth), trl_in_module 41
-min, trl_regfile_cal 5 min, trl_ctx_scrub 13 min.
+min, trl_regfile_cal 5 min, trl_ctx_scrub 13 min, trl_ctx_scrub_staging 14 min.
 
 trl_in_module's first attempt misses hold by 2.9 ps at BC (two endpoints, TNS -10.0 ps): the read
 beat, now a flop of the module (``rd_beat_q``), drives the ring RAM macro's read address through

@@ -93,7 +93,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
 | CI time | 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
-| layout | 11 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more; trl_in_module routed, hold -2.9 ps at BC (a miss, first attempt); trl_mac_l2, trl_regarray, trl_ctx_acc, trl_ctx_scrub_staging, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c (trl_pack_lane 1b446e5) |
+| layout | 12 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more; trl_in_module routed, hold -2.9 ps at BC (a miss, first attempt); trl_mac_l2, trl_regarray, trl_ctx_acc, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c (trl_pack_lane 1b446e5) |
 | netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt (trl_i2c_target, trl_health and trl_pack weak); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a; bench 200c17b (a0ee9a9 for trl_health's upsets) |
 
 ## Known issues
@@ -102,12 +102,11 @@ Release 1.0 is not made: its gate is not met (layout of every block, the full-si
 timing, the whole-top netlist smoke).
 
 Not yet built or not yet run:
-- `make pnr`: eleven small blocks routed clean (Sign-off figures, Place and route), three of them
+- `make pnr`: twelve small blocks routed clean (Sign-off figures, Place and route), three of them
   (trl_ctx_clear, trl_ctx_commit, trl_health) of the RTL before later fixes in those units;
   trl_in_module routed with hold -2.9 ps at BC (first attempt, a flop into the ring RAM's read
   address; the repair margin is now 20 ps, the second attempt queued, not run);
-  trl_ctx_scrub_staging, trl_ctx_acc, trl_regfile_read, trl_regarray queued, trl_mac_l2 not
-  attempted. Logic in no row: trl_ctx's own 35,395 cells (the SECDED decoders, write ports, view
+  trl_ctx_acc, trl_regfile_read, trl_regarray queued, trl_mac_l2 not attempted. Logic in no row: trl_ctx's own 35,395 cells (the SECDED decoders, write ports, view
   multiplexers), the register file's own logic and its other 28 fields (9,538 cells), trl_top's
   joins and reset tree; the whole top and the large trl_pack and trl_fmt are not rows.
 - Full-size top (RTL 80a0b72): data-path WNS -1,187.0 ps at WC after synthesis (`make -C syn
