@@ -123,23 +123,26 @@ crossing is not specified.
 Phase restart
 -------------
 
-The phase counter is triplicated, so a value outside 0..9 needs two copies upset (or forced,
-Test access), or four off-phase strobes on one phase (Fast commands), which set it to 15. The
-cycle it shows, the phase watchdog trips (Watchdogs, id 4) and the lock drops: from the next
-cycle the block is unlocked as after reset, and the next strobe locks it again as crossing 0 of a
-new count (a strobe on the cycle of the forced value is ignored and not counted).
+The phase counter is triplicated, and a triplicated shadow (``u_fc.u_phase_due``) loads the same
+next value every cycle. A voted phase outside 0..9, or one that differs from the voted shadow (two
+copies of either register upset or forced, Test access, to another value: a **phase jump**), is
+a *forced value*; so is the 15 that four off-phase strobes on one phase set (Fast commands). The
+units see 15 on the cycle of a forced value, whatever the copies hold; that cycle the phase
+watchdog trips (Watchdogs, id 4) and the lock drops: from the next cycle the block is unlocked as
+after reset, and the next strobe locks it again as crossing 0 of a new count (a strobe on the
+cycle of the forced value is ignored and not counted). No phase other than the one due is ever
+acted on, so a jump inside a clear, a COPY or a check pass cuts that work as the table below
+gives.
 
-Two copies upset to another value in 0..9 put the block off the sender's phase: every strobe
-then arrives off phase, and the fourth on that phase restarts the block as above. From the upset
-to the relocking strobe the outputs, FRAME_ERR_CNT, ERR_STATUS.FRAME, TRAIN_DROP_CNT and the
-packer's deficits D and start s are not specified (D and s are kept at the relock as that window
-left them), and the commit and clear FSMs step on the upset phase's crossings; a test places such
-an upset with no commit, clear or register write in flight. The bound below holds from the relock: with a strobe
-every crossing, an upset shown on phases 1..9 of crossing x is followed by the relock in crossing
-x + 5 (x + 4 for one shown on phase 0, whose strobe is already off phase), and the lane frames of
-crossing x + 11 on (x + 10 after a phase-0 upset) follow the rules again; BC and the orbit boundary
-follow the sender again from the first BCR after the relock. A sender that strobes only for
-commands gets the relock on its fifth strobe after the upset, and none without strobes.
+A sender whose strobes move to another phase (or a restart that relocked on a stray strobe)
+leaves every later strobe off phase: the fourth in a row on one phase with a code of the table
+restarts the block as above, and the strobe after it relocks it: the fifth strobe after the
+move (four crossings after the first off-phase one, with a strobe every crossing); a sender
+that strobes only for commands waits as many strobes, and none come without strobes. From the first
+off-phase strobe to the relocking one the outputs, FRAME_ERR_CNT, ERR_STATUS.FRAME,
+TRAIN_DROP_CNT and the packer's deficits D and start s are not specified (D and s are kept at the
+relock as that window left them), and the commit and clear FSMs step on the block's own
+crossings. BC and the orbit boundary follow the sender again from the first BCR after a relock.
 
 ======================  ========================================================================
 at the new lock         state
@@ -486,9 +489,9 @@ id      FSM             bound                                        safe state
                                                                      CLEAR_DONE 0
 3       training        TRAIN_LEN + 1 crossings, TRAIN_LEN of the    training off: frames k .. k +
                         window's start k                             TRAIN_LEN train, none after
-4       phase           phase counter outside 0..9 (or four          unlocked until the next strobe
-                        off-phase strobes in a row on one phase,     (Phase restart)
-                        no other strobe between: Fast commands)
+4       phase           phase counter outside 0..9 or not the phase  unlocked until the next strobe
+                        due (a jump), or four off-phase strobes in   (Phase restart)
+                        a row on one phase (Fast commands)
 5       I2C target      2^20 cycles without SCL edge in a transfer   idle, SDA released
 ======  ==============  ===========================================  ==================================
 
@@ -530,11 +533,13 @@ Fast commands and bunch counter
 ===============================
 
 One code per crossing with ``fc_strobe_i`` on phase 0. A strobe on another phase after the lock
-is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one phase p, with no
-other strobe between them, mean the block has lost the sender's phase: the phase counter shows 15
-on the second cycle after the fourth one's (all three copies, so no voter mismatch), and the
-block restarts as from a forced value and relocks on the next strobe (Phase restart). A trip or
-unlock before that cycle cancels the 15 and ends the run. A code outside the table is counted in
+is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one phase p, each with
+a code of the table below and no other such strobe between them, mean the block has lost the
+sender's phase: the phase counter shows 15 on the second cycle after the fourth one's (all three
+copies of it and of its shadow, so no voter mismatch), and the block restarts as from a forced
+value and relocks on the next strobe (Phase restart). A strobe with a code outside the table
+(noise) neither counts in a run nor ends one; any strobe with a code of the table on phase 0
+ends it. A trip or unlock before that cycle cancels the 15 and ends the run. A code outside the table is counted in
 FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe means IDLE.
 A command arriving in crossing k acts on aligned crossing k.
 
@@ -800,7 +805,7 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   (watchdog tests);
 * triplicated registers (three copies ``copy_q[0..2]`` each), for upset tests:
   ``u_fc.u_fc_in`` ({strobe, code[7:0], phase[3:0]} of the previous cycle, phase 0 while
-  unlocked), ``u_fc.u_run`` (off-phase run {length[2:0], phase[3:0]}), ``u_fc.u_phase``,
+  unlocked), ``u_fc.u_run`` (off-phase run {length[2:0], phase[3:0]}), ``u_fc.u_phase``, ``u_fc.u_phase_due``,
   ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
   ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
   ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_deficit`` (the deficits D_m, w bits each at
@@ -821,11 +826,11 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
 * watchdog forcing (write two copies): ``u_fc.u_train_left`` (training crossings left);
 * a two-copy write (a forced state, the training counter, a phase restart) of a value the third
   copy does not hold is one cycle of voter mismatch, counted as an upset is (Registers);
-* phase restart: write ``trl_top.u_fc.u_phase.copy_q[0]`` and ``copy_q[1]`` with one value in
-  10..15 between two clock edges; the voted ``u_fc.u_phase.q_o`` shows it until the next edge
-  (the cycle of the forced value), when the copies reload from the design. Timing, Phase
-  restart, gives the outputs and the bound; no reset afterwards. The same write of a value in
-  0..9 other than the phase due is the phase upset of that section;
+* phase restart: write ``trl_top.u_fc.u_phase.copy_q[0]`` and ``copy_q[1]`` (or the same two
+  copies of ``u_fc.u_phase_due``) with one value other than the phase due, in 0..15, between two
+  clock edges; the voted ``q_o`` shows it until the next edge (the cycle of the forced value),
+  when the copies reload from the design. Timing, Phase restart, gives the outputs and the bound;
+  no reset afterwards;
 * reset tree (upset tests): synchronizer k = 0..2 ``trl_top.g_rst[k].u_sync.sync_q``, its 2-of-3
   voter (the reset of TMR copy k) ``trl_top.g_rst[k].u_vote.rst_no``, the single-copy reset
   voter ``trl_top.u_rst_vote``;
