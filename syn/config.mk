@@ -39,8 +39,11 @@ export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Floorplan to routing (make pnr). Utilization leaves room for the buffered reset tree and hold
-# buffers; the die follows from it, so one setting serves every block.
-export CORE_UTILIZATION = 40
+# buffers; the die follows from it. Blocks cut out at a wide interface have more pins than a 40 %
+# die's edge holds (PPL-0024): they get the utilization at which the flow's pin placer fits them.
+util_trl_ctx_acc := 12
+util_trl_regfile_read := 6
+export CORE_UTILIZATION = $(or $(util_$(SYN_UNIT)),40)
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 # After DRT-9419 (a far-missed clock stops the router): no repair between global and detailed route.
