@@ -60,7 +60,8 @@ Phase and crossings
 -------------------
 
 After reset the block is *unlocked*: inputs are ignored, ``lane_data_o`` is 0 and ``lane_sof_o``
-is 0. The first cycle with ``fc_strobe_i`` high locks the phase: that cycle is phase 0 of
+is 0. The first cycle with ``fc_strobe_i`` high and a code of the table (Fast commands) locks
+the phase (a strobe with another code is ignored and not counted while unlocked): that cycle is phase 0 of
 **crossing 0**, its code is acted on, and from then on the phase counts 0..9 and the crossing
 number by one at every phase 0. Cycle (k, p) below means phase p of crossing k: the clock period whose closing edge samples the
 inputs of that phase. The lock holds until the next reset or a phase restart (below).
@@ -123,13 +124,15 @@ crossing is not specified.
 Phase restart
 -------------
 
-The phase counter is triplicated, and a triplicated shadow (``u_fc.u_phase_due``) loads the same
-next value every cycle. A voted phase outside 0..9, or one that differs from the voted shadow (two
+The phase counter is triplicated, and a triplicated shadow (``u_fc.u_phase_due``) loads the phase
+due after its own voted value every cycle (its own next-value logic, so a transient there or in
+the counter's shows as a jump). A voted phase outside 0..9, or one that differs from the voted shadow (two
 copies of either register upset or forced, Test access, to another value: a **phase jump**), is
 a *forced value*; so is the 15 that four off-phase strobes on one phase set (Fast commands). The
 units see 15 on the cycle of a forced value, whatever the copies hold; that cycle the phase
 watchdog trips (Watchdogs, id 4) and the lock drops: from the next cycle the block is unlocked as
-after reset, and the next strobe locks it again as crossing 0 of a new count (a strobe on the
+after reset, and the next strobe with a code of the table locks it again as crossing 0 of a new
+count (a strobe on the
 cycle of the forced value is ignored and not counted). No phase other than the one due is ever
 acted on, so a jump inside a clear, a COPY or a check pass cuts that work as the table below
 gives.
@@ -142,7 +145,9 @@ that strobes only for commands waits as many strobes, and none come without stro
 off-phase strobe to the relocking one the outputs, FRAME_ERR_CNT, ERR_STATUS.FRAME,
 TRAIN_DROP_CNT and the packer's deficits D and start s are not specified (D and s are kept at the
 relock as that window left them), and the commit and clear FSMs step on the block's own
-crossings. BC and the orbit boundary follow the sender again from the first BCR after a relock.
+crossings. BC follows the sender again from the first BCR after a relock. After any restart no
+crossing is an orbit boundary until the first BCR is applied, so an ARMED commit swaps at the
+first orbit boundary after it, or its watchdog returns it to LOADING (Watchdogs).
 
 ======================  ========================================================================
 at the new lock         state
@@ -172,7 +177,7 @@ arrival of the cut crossing    beats before the forced cycle as usual (a missing
                                ones are not seen
 commit FSM in any state, a     the steps go on: each entry of the Commit timing table, and a
 module clear's wait            module clear's start s >= u + 4, comes its number of steps after
-                               the last, counting only steps made
+                               the last, counting only steps made (a cut check pass: next row)
 CHECKING, on or before the     the pass again in crossing 0: rows presented (0, 2)..(1, 1),
 pass's last row                result at step 1
 COPY, on or before its last    the copy again in crossing 0: staging rows presented
@@ -451,7 +456,8 @@ Scrub and upsets
 ----------------
 
 Row r of every bank is read at the end of phase r and presented (decoded) on phase (r + 2) mod
-10, so every word is read every 10 cycles. A corrected word is written back, re-encoded, at the
+10, so every word is read every 10 cycles; before the lock and while unlocked the rows are read
+in turn, one a cycle, so the scrub goes on. A corrected word is written back, re-encoded, at the
 end of the cycle after its presentation, unless the bank is written in that cycle (clear, copy,
 staging write) or the word was written since its read; then the next read retries. An
 uncorrectable word is never rewritten except by a clear, a copy or a staging write.
@@ -537,7 +543,8 @@ is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one ph
 a code of the table below and no other such strobe between them, mean the block has lost the
 sender's phase: the phase counter shows 15 on the second cycle after the fourth one's (all three
 copies of it and of its shadow, so no voter mismatch), and the block restarts as from a forced
-value and relocks on the next strobe (Phase restart). A strobe with a code outside the table
+value and relocks on the next strobe with a code of the table (Phase restart). A strobe with a
+code outside the table
 (noise) neither counts in a run nor ends one; any strobe with a code of the table on phase 0
 ends it. A trip or unlock before that cycle cancels the 15 and ends the run. A code outside the table is counted in
 FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe means IDLE.
@@ -557,7 +564,8 @@ LINK_RESET      0x55     lane frames of aligned crossings k .. k + TRAIN_LEN - 1
 ==============  =======  ======================================================================
 
 BC (12 bits): BC(0) = 0 unless a BCR arrives in crossing 0; BC(k+1) = 0 if BC(k) + 1 >=
-ORBIT_LEN, else BC(k) + 1; a BCR overrides. An **orbit boundary** is a crossing with BC = 0.
+ORBIT_LEN, else BC(k) + 1; a BCR overrides. An **orbit boundary** is a crossing with BC = 0
+(none after a phase restart until the first BCR: Phase restart).
 
 Packets and lane frame
 ======================
