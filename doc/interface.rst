@@ -538,7 +538,11 @@ reserved. Context registers are read at crossing resolution.
 Fast commands and bunch counter
 ===============================
 
-One code per crossing with ``fc_strobe_i`` on phase 0. A strobe on another phase after the lock
+One code per crossing with ``fc_strobe_i`` on phase 0. The sender is to strobe every crossing
+(IDLE when it has no command): the restart bounds (Phase restart) and the off-phase rule below
+count on it. No strobe still means IDLE, but a sender that strobes only for commands gets no
+bound after a restart and no guard against noise strobes in step with the crossing. A strobe on
+another phase after the lock
 is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one phase p, each with
 a code of the table below and no other such strobe between them, mean the block has lost the
 sender's phase: the phase counter shows 15 on the second cycle after the fourth one's (all three
