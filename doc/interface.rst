@@ -541,18 +541,18 @@ Fast commands and bunch counter
 One code per crossing with ``fc_strobe_i`` on phase 0. The sender is to strobe every crossing
 (IDLE when it has no command): the restart bounds (Phase restart) and the off-phase rule below
 count on it. No strobe still means IDLE, but a sender that strobes only for commands gets no
-bound after a restart and no guard against noise strobes in step with the crossing. A strobe on
-another phase after the lock
-is counted in FC_PHASE_ERR_CNT and ignored. Four such strobes in a row on one phase p, each with
-a code of the table below and no other such strobe between them, mean the block has lost the
-sender's phase: the phase counter shows 15 on the second cycle after the fourth one's (all three
-copies of it and of its shadow, so no voter mismatch), and the block restarts as from a forced
-value and relocks on the next strobe with a code of the table (Phase restart). A strobe with a
-code outside the table
-(noise) neither counts in a run nor ends one; any strobe with a code of the table on phase 0
-ends it. A trip or unlock before that cycle cancels the 15 and ends the run. A code outside the table is counted in
-FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe means IDLE.
-A command arriving in crossing k acts on aligned crossing k.
+bound after a restart and no guard against noise strobes in step with the crossing.
+
+A strobe on another phase after the lock is counted in FC_PHASE_ERR_CNT and ignored. Four such
+strobes in a row on one phase p, each with a code of the table below and no other such strobe
+between them, mean the block has lost the sender's phase: the phase counter shows 15 on the
+second cycle after the fourth one's (all three copies of it and of its shadow, so no voter
+mismatch), and the block restarts as from a forced value and relocks on the next strobe with a
+code of the table (Phase restart). A strobe with a code outside the table (noise) neither counts
+in a run nor ends one; any strobe with a code of the table on phase 0 ends it. A trip or unlock
+before that cycle cancels the 15 and ends the run. A code outside the table on phase 0 is
+counted in FC_CODE_ERR_CNT and ignored (codes are at least Hamming distance 4 apart). No strobe
+means IDLE. A command arriving in crossing k acts on aligned crossing k.
 
 ==============  =======  ======================================================================
 command         code     effect on aligned crossing k
