@@ -51,4 +51,8 @@ export SKIP_INCREMENTAL_REPAIR = 1
 # Hold is repaired only at CTS, on placement parasitics, which the routed wires miss by a few ps
 # (trl_pack_lane: -1.2 ps at BC with no margin; trl_in_module: -2.9 ps with 10, a register into the
 # ring RAM's read address). Repair to +20 ps: a repair margin, not a constraint.
-export HOLD_SLACK_MARGIN = 20
+# trl_regarray: its 7,020 array flops hold through their own enable multiplexer (Q to D of one
+# flop, no clock skew in the path) at +2 ps; a margin would buffer every one (7,531 buffers, then
+# RSZ-0060, the repair's buffer limit), so it is repaired to zero slack.
+hold_trl_regarray := 0
+export HOLD_SLACK_MARGIN = $(or $(hold_$(SYN_UNIT)),20)
