@@ -36,28 +36,39 @@ module trl_in
   logic [   PHASE_BITS-1:0] act_offset;  // phases since beat 0's activation load, mod 10
   logic                     act_en;
   logic [BEAT_IDX_BITS-1:0] act_beat;
+  logic                     dec_test;  // decode TEST_PATTERN instead of the ring output
+  logic                     act_pattern;  // load beat 0's activations from the pattern pass
 
   // Unlocked (phase 0): 1, as after a locking strobe now. Forced outside 0..9: 0, as unlocked.
   assign next_phase = (timing.phase >= LAST_PHASE) ? '0 : timing.phase + PHASE_BITS'(1);
 
   // Beat b arrives on (a, b) and is written on (a, b + 1) from the input register. The locking
-  // cycle's beat is beat 0 of crossing 0, written on (0, 1): the module adds it from the lock.
+  // cycle's beat is beat 0 of crossing 0, written on (0, 1): the module writes slot 0, beat 0 on
+  // every cycle of its ring-clear copy, the last of them (0, 1).
   assign wr_en = timing.locked && (timing.phase < PHASE_BITS'(NUM_BEATS));
-  assign wr_slot = timing.locked ? timing.xing_slot : '0;
-  assign wr_beat = timing.phase[BEAT_IDX_BITS-1:0];
   assign ring_clear = !timing.locked || (timing.phase > LAST_PHASE);
+  assign wr_slot = ring_clear ? '0 : timing.xing_slot;
+  assign wr_beat = ring_clear ? '0 : timing.phase[BEAT_IDX_BITS-1:0];
 
   // Aligned crossing t is read during crossing t + 1, beat b on phase b.
   assign rd_en = !ring_clear && (next_phase < PHASE_BITS'(NUM_BEATS));
   assign rd_slot_base = timing.xing_slot - SLOT_BITS'(timing.phase != LAST_PHASE);
-  assign rd_beat = next_phase[BEAT_IDX_BITS-1:0];
+  // Beat 0 on phases 8 and 9 too, so the decode stage's beat on phase 0 is beat 0.
+  assign rd_beat = (next_phase < PHASE_BITS'(NUM_BEATS)) ? next_phase[BEAT_IDX_BITS-1:0] : '0;
 
   // Activation registers of beat b load on phase b + 3; beat 7 on phase 0 of crossing t + 2.
   assign act_offset = (next_phase >= PHASE_BITS'(ACT_LAT)) ?
       next_phase - PHASE_BITS'(ACT_LAT) :
       next_phase + PHASE_BITS'(CYCLES_PER_XING - ACT_LAT);
-  assign act_en = act_offset < PHASE_BITS'(NUM_BEATS);
   assign act_beat = act_offset[BEAT_IDX_BITS-1:0];
+
+  // TEST of frame t is on the event from (t + 1, 1), the cycle beat 0 is decoded: too late for a
+  // registered select. So the idle decode slot (t + 1, 0) always decodes the pattern's beat 0, and
+  // a TEST frame loads beat 0 from it on (t + 1, 2) instead of from the ring on (t + 1, 3). The
+  // select of beats 1..7 (phases 2..8) is the event of the cycle before.
+  assign dec_test = (next_phase == '0) || ((next_phase != PHASE_BITS'(1)) && timing.evt.test);
+  assign act_pattern = (next_phase == PHASE_BITS'(ACT_LAT - 1)) && timing.evt.test;
+  assign act_en = (act_offset < PHASE_BITS'(NUM_BEATS)) && !((act_offset == '0) && timing.evt.test);
 
   // Last cycle's phase held a beat (0..7): on a forced phase that beat's arrival is cut, and the
   // module counts it on the next cycle.
@@ -85,7 +96,6 @@ module trl_in
         .rst_tmr_ni    (rst_tmr_ni),
         .in_valid_i    (in_valid_i[m]),
         .in_data_i     (in_data_i[m]),
-        .locked_i      (timing.locked),
         .wr_en_i       (wr_en),
         .wr_slot_i     (wr_slot),
         .wr_beat_i     (wr_beat),
@@ -94,9 +104,10 @@ module trl_in
         .rd_en_i       (rd_en),
         .rd_slot_base_i(rd_slot_base),
         .rd_beat_i     (rd_beat),
-        .test_i        (timing.evt.test),
+        .dec_test_i    (dec_test),
         .act_en_i      (act_en),
         .act_beat_i    (act_beat),
+        .act_pattern_i (act_pattern),
         .align_delay_i (cfg.align_delay[m]),
         .shift_in_i    (cfg.shift_in[m]),
         .pedestal_i    (cfg.pedestal[m]),

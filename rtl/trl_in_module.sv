@@ -11,7 +11,6 @@ module trl_in_module
     // port beat
     input logic in_valid_i,
     input logic [BEAT_BITS-1:0] in_data_i,
-    input logic locked_i,  // this cycle's lock: the locking cycle's beat is written on (0, 1)
     // phase control of the next cycle, decoded by trl_in, registered here
     input logic wr_en_i,  // write the beat arriving now
     input logic [SLOT_BITS-1:0] wr_slot_i,  // its arrival crossing mod 16
@@ -21,9 +20,10 @@ module trl_in_module
     input logic rd_en_i,  // ring read, phases 0..7
     input logic [SLOT_BITS-1:0] rd_slot_base_i,  // crossing - 1, mod 16
     input logic [BEAT_IDX_BITS-1:0] rd_beat_i,
+    input logic dec_test_i,  // decode TEST_PATTERN: phase 0 (beat 0), and TEST frames' beats 1..7
     input logic act_en_i,  // activation register load
     input logic [BEAT_IDX_BITS-1:0] act_beat_i,
-    input logic test_i,  // this cycle: the aligned crossing uses TEST_PATTERN
+    input logic act_pattern_i,  // TEST frame: beat 0's activations from the phase-0 pattern pass
     // configuration in force for the current crossing
     input logic [ALIGN_BITS-1:0] align_delay_i,
     input logic [SHIFT_BITS-1:0] shift_in_i,
@@ -46,19 +46,25 @@ module trl_in_module
   localparam logic [BEAT_IDX_BITS-1:0] LAST_BEAT = BEAT_IDX_BITS'(NUM_BEATS - 1);
 
   // ---------------------------------------------------------------- copies of the phase control
-  // Loaded every cycle from trl_in's decode of the next cycle, so the controls fan out inside this
-  // module only. A copy equals the control decoded from its own cycle's (lock, phase) wherever
-  // the result is used; where not:
-  //   (0, 1)     the locking cycle's beat is written from locked_i (the unlocked cycle before
-  //              cannot tell a strobe); ring_clear clears bits already clear; no read, and the
-  //              read, decode and loads of frame -1 differ: not sent (its event is not valid)
+  // Loaded every cycle from trl_in's decode of the next cycle, so the controls (lock, phase and
+  // the event's TEST flag included) fan out inside this module only. A copy equals the control
+  // decoded from its own cycle's (lock, phase, event) wherever the result is used; where not:
+  //   (0, 1)     the ring-clear copy (decoded unlocked) writes the locking cycle's beat to slot 0,
+  //              beat 0, as it does on every unlocked cycle: the unlocked cycle before cannot tell
+  //              a strobe. Those earlier writes are overwritten here, and slot 0 reads as zero
+  //              codes until its beat 7 is in at (0, 8). ring_clear clears bits already clear; no
+  //              read, and the read, decode and loads of frame -1 differ: not sent (event not valid)
   //   unlocked   no activation load (the decode loads beat 7; (1, 0) reloads it before any
-  //              hand-over)
-  //   forced F   read, write and load as on the phase after the one before F; the relock drops
-  //              those frames and restarts the ring, where no slot counts as written until its
-  //              eight beats are written again. The held beat's write loads the missing flag as
-  //              the decode's cut does on F (first beat: its phase was 0).
-  //   F + 1      cut_en counts the cut arrival from the flag, on the cycle the decode would
+  //              hand-over); slot 0, beat 0 written and the missing flag restarted every cycle
+  //   forced F   read, write, decode select and load as on the phase after the one before F (a
+  //              jump shown as its own value: the phase due); the relock drops those frames and
+  //              restarts the ring, where no slot counts as written until its eight beats are
+  //              written again. The held beat's write loads the missing flag as the decode's cut
+  //              does on F (first beat: its phase was 0).
+  //   F + 1      cut_en counts the cut arrival from the flag, on the cycle the decode would; the
+  //              ring-clear write to slot 0, beat 0 restarts the flag after that count is taken
+  //   TEST       beat 0 is loaded from the pattern pass on phase 2, not from the ring on phase 3:
+  //              act_o shows it a cycle early, on phase 3, between hand-overs (valid on phase 1)
 
   // Ring write, written bits and missing flag: control state, triplicated like the phase, as a
   // wrong write spoils a slot read in a later crossing and a wrong clear all sixteen.
@@ -97,31 +103,41 @@ module trl_in_module
       .mismatch_o(wr_ctl_mismatch)
   );
 
-  assign wr_en = wr_ctl_q.wr_en || (locked_i && wr_ctl_q.ring_clear);  // first locked cycle
+  // While clearing, slot 0, beat 0 (trl_in's decode): the last such write is the locking beat's.
+  assign wr_en = wr_ctl_q.wr_en || wr_ctl_q.ring_clear;
 
-  // Read, decode and load: datapath, one copy, as an upset misreads, misdecodes or misloads one
-  // beat, which spoils one crossing's frame.
+  // Read, decode select and load: datapath, one copy, as an upset misreads, misdecodes or misloads
+  // one beat, which spoils one crossing's frame (a pattern load outside TEST is overwritten).
+  // keep on the processes: flattened synthesis would otherwise merge the equal copies of all
+  // modules into one (opt_merge), and the fan-out this removes would come back.
   logic                     rd_en_q;
   logic [    SLOT_BITS-1:0] rd_slot_base_q;
   logic [BEAT_IDX_BITS-1:0] rd_beat_q;
   logic [BEAT_IDX_BITS-1:0] dec_beat_q;  // beat on the ring output: the one read last cycle
+  logic                     dec_test_q;
   logic                     act_en_q;
   logic [BEAT_IDX_BITS-1:0] act_beat_q;
+  logic                     act_pattern_q;
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rd_en_q  <= 1'b0;
-      act_en_q <= 1'b0;
+      rd_en_q       <= 1'b0;
+      act_en_q      <= 1'b0;
+      act_pattern_q <= 1'b0;
     end else begin
-      rd_en_q  <= rd_en_i;
-      act_en_q <= act_en_i;
+      rd_en_q       <= rd_en_i;
+      act_en_q      <= act_en_i;
+      act_pattern_q <= act_pattern_i;
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     rd_slot_base_q <= rd_slot_base_i;
     rd_beat_q      <= rd_beat_i;
     dec_beat_q     <= rd_beat_q;
+    dec_test_q     <= dec_test_i;
     act_beat_q     <= act_beat_i;
   end
 
@@ -243,7 +259,7 @@ module trl_in_module
     logic [ DIFF_BITS-1:0] diff;
 
     assign ring_code = rd_unwritten_q ? '0 : ring_data[CODE_BITS*j+:CODE_BITS];
-    assign code = test_i ? test_pattern_i[CODES_PER_BEAT*dec_beat_q+j] : ring_code;
+    assign code = dec_test_q ? test_pattern_i[CODES_PER_BEAT*dec_beat_q+j] : ring_code;
     assign value = decode_code(code);
     assign ped = pedestal_i[CODES_PER_BEAT*dec_beat_q+j];
     assign diff = {1'b0, value} - DIFF_BITS'(ped);
@@ -296,6 +312,9 @@ module trl_in_module
       if (act_en_q && (act_beat_q == BEAT_IDX_BITS'(b))) begin
         act_q[b] <= beat_act;
       end
+    end
+    if (act_pattern_q) begin
+      act_q[0] <= beat_act;
     end
   end
 

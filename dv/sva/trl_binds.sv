@@ -145,11 +145,15 @@ bind trl_fc trl_fc_sva u_fc_sva (
 bind trl_in trl_in_sva u_in_sva (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .locked_i    (timing.locked),
-    .phase_i     (timing.phase),
-    .act_valid_i (act.valid),
-    .ring_wr_en_i(wr_en),
-    .frame_err_i (health.frame_err)
+    .locked_i     (timing.locked),
+    .phase_i      (timing.phase),
+    .evt_test_i   (timing.evt.test),
+    .act_valid_i  (act.valid),
+    .ring_wr_en_i (wr_en),
+    .act_en_i     (act_en),
+    .act_beat_i   (act_beat),
+    .act_pattern_i(act_pattern),
+    .frame_err_i  (health.frame_err)
 );
 
 bind trl_ram_1r1w trl_ram_1r1w_sva #(
