@@ -75,7 +75,9 @@ Formal
 ``make formal`` (in CI) runs SymbiYosys on the formal build (3 modules, ``TRL_BUILD_FORMAL3``); each
 property is also bound as concurrent SVA in the simulation benches. Times are from an earlier
 clean-clone CI run (one job, beside the bench builds; 13 of 13 in 319 s; 389 s in the run of
-c8ba35b), except the long ones.
+c8ba35b), except the long ones and the two rows added since (commit_check, ctx_check_linear:
+single runs of ``make formal FORMAL_JOBS=1 FORMAL_PROOFS=...`` on the shared machine, load about
+20; 46 s and 5 s of CPU, so about 51 s more on one core).
 
 .. csv-table::
    :header-rows: 1
@@ -87,10 +89,12 @@ c8ba35b), except the long ones.
    pack_build | packet building of every frame: every packet once, in module order, its top-ranked latents, packets within their guarantee whole | k-induction, unbounded | PASS, 65 s
    pack_lane | lane striping of every frame, every lane word and ``lane_sof_o``, frame zero-filled to C | k-induction, unbounded | PASS, 20 s
    pack_rank_lemma | the rank order the packet stage relies on | bmc, bitwuzla | PASS, 61 s
+   commit_check | the same with the real trl_ctx_check in the loop: ARMED only on its done with code 0, CRC_WRITTEN and no uncorrectable staging word in the pass; its CRC register cut free (the rules read the code, not the CRC value) | abc scorr; pdr, unbounded | PASS, 72 s
    commit_free, commit_free_copy | SWAP only from ARMED, ARMED only after CHECKING passed; also with one state copy free | abc pdr, unbounded | PASS, 12 s, 21 s
    commit_cover_free | SWAP reachable | cover, bitwuzla | PASS, 14 s
    ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
+   ctx_check_linear | the same update, read from the check harness's Yosys netlist with start 0 and the update flag 1, is affine over GF(2) in the 608 register and row bits (only XOR, NOT and constant masks on their paths) and equal to a bitwise CRC-32 column by column, so on every register and row value | GF(2) evaluation of the netlist (``trl_ctx_check_linear.py``), exact | PASS, 5 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
    commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
    commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s
@@ -98,17 +102,43 @@ c8ba35b), except the long ones.
    commit_progress_clear_free (``make formal-ctx-long``) | CLEAR N done at (s + 2, 0), a module CLEAR by (s + 5, 0) | abc pdr, unbounded | PASS, 438 s (shared machine)
 
 The packer proofs were rerun after this landing's trl_pack change (no frame in the locking
-crossing), whose pack_lane induction needed two harness lemmas (below). SWAP after
-a passing check composes ctx_check with commit_free by assume-guarantee (Top-level testplan,
-Context store proofs). Each proof was seen to fail on a planted fault in a scratch copy of
-``rtl/`` (the Top-level testplan lists them).
+crossing), whose pack_lane induction needed two harness lemmas (below). Each proof was seen to
+fail on a planted fault in a scratch copy of ``rtl/`` (the Top-level testplan lists them); for the
+two new rows: the check's uncorrectable input tied to 0 at its instance in trl_ctx_commit, and its
+CRC_WRITTEN input tied to 1, each fail commit_check (armed_ok, steps 55 and 45, 38 s and 32 s);
+the polynomial 0xEDB88321 in trl_ctx_check fails ctx_check_linear (column of register bit 0),
+and so do, on a copy of the netlist, a row bit dropped from the check's partial-CRC XOR, one
+bit of a register column flipped, an XOR made an AND and the update select moved onto a register
+bit.
 
-Open (README, Known issues): the commit FSM with the real check in the loop (commit_check) does
-not close, so SWAP after a passing check stands on assume-guarantee (ctx_check with commit_free);
-the check's CRC update is proved on unit vectors and is linear by construction, not proved so by
-the tool; ctx_check_row_pairs (undecided, step 5) and ctx_check_ref (open at PDR frames 15 and 19)
-run by name only; the packer's first-frame checks (pack_guarantee_free and the rest) were not
-rerun after the packer's stage proofs replaced them. pack_lane's induction rests on two harness
+SWAP after a passing check: commit_check proves it with the real check, whose code
+ctx_check ties to the plain reference (rows 0..9 in order, UNCORR, CRC against STAGE_CRC on the
+check's CRC register, RANGE) with every check input free but the row (0..9, as the commit
+harness presents it from the phase and ctx_view proves of trl_ctx), so in the commit harness too; the
+register's row update is the bitwise CRC-32 on every value (ctx_check_linear; ctx_check_row on
+the unit vectors by SMT as a second check), and ctx_check proves it updated only on a taken row
+and INIT at start. No free stand-in is left in that chain (commit_free and the progress tasks keep
+theirs). commit_cover_check (by name) reaches SWAP with the real check and the CRC cut at step 65
+(smtbmc bitwuzla, 100 s).
+
+Tried and not closed (by name only; the harness variants marked so were not kept):
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   proof | engine | status before | status now
+   commit_check_full (commit_check without the CRC cut) | abc pdr; abc scorr; pdr | open | pdr: open at frame 45 after 9 minutes; scorr; pdr: 8 of 11 properties in 1 minute, armed_ok, history_ok and kill_ok open after 16 minutes
+   commit_check, k-induction (not kept) | smtbmc yices, depth 40 | not run | base case PASS to depth 40 (bounded); induction FAIL (kill_ok: a step in CHECKING during crossing 0, unreachable); not pursued once scorr; pdr closed it
+   commit_check with the check's plain reference in the loop, its rules asserted or assumed as ctx_check proves them (not kept) | abc pdr | not run | open at frames 34 and 39 after 4 minutes
+   ctx_check_ref (no cut, own bitwise CRC) | abc pdr | open at frames 15 and 19 | open at frame 14 after 5 minutes
+   ctx_check_ref with lemmas (own CRC = register, codes agree; the register's rules assumed as proved; not kept) | smtbmc bitwuzla, k-induction depth 2 | not run | base PASS; induction step undecided after 3 minutes: it needs two copies of the bitwise update equal on every value, the same XOR equivalence as below
+   ctx_check_row on every value (no unit-vector bound; not kept) | smtbmc yices; abc bmc3; depth 6 | not run | yices: step 5 undecided after 10 minutes; bmc3: step 4 open after 3 minutes (XOR equivalence); the fact is ctx_check_linear's
+   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; superseded by ctx_check_linear
+
+Open (README, Known issues): ctx_check_ref as one end-to-end proof (its statement follows from
+ctx_check and ctx_check_linear as above); the packer's first-frame checks (pack_guarantee_free and
+the rest) were not rerun after the packer's stage proofs replaced them. pack_lane's induction rests on two harness
 lemmas (the timing event is valid from crossing 1 of a lock; a frame needs a non-zero crossing
 count). Formal rests on written arguments in three places: the packer's whole-packet and chain
 checks follow from its one-slot check over every choice of module and slot; the descriptor rules

@@ -9,14 +9,17 @@ FORMAL_JOBS   ?= 2
 # The proofs that close within the CI budget, longest first for -j2. Run by name
 # (FORMAL_PROOFS=...), outside CI: the packer's first-frame checks pack_guarantee_free,
 # pack_frame_cap_free, pack_frame_free, pack_guarantee, pack_frame (bounded, trl_pack.sby),
-# commit_check (does not close), ctx_check_ref and ctx_check_row_pairs (context store, not closed).
+# commit_check_full (no CRC cut, does not close), commit_cover_check (SWAP reachable with the real
+# check), ctx_check_ref and ctx_check_row_pairs (context store, not closed). ctx_check_linear is no
+# SymbiYosys task: trl_ctx_check_linear.py reads the check harness's Yosys netlist.
 # `make formal-ctx-long`: the context store's two long proofs (7 and 13 minutes), outside CI.
-FORMAL_PROOFS ?= pack_build pack_lane pack_rank_lemma pack_alloc pack_deficit commit_free \
-                 commit_free_copy commit_cover_free ctx_view commit_progress_free ctx_check_row \
-                 ctx_check commit_progress_seq_free
+FORMAL_PROOFS ?= commit_check pack_build pack_lane pack_rank_lemma pack_alloc pack_deficit \
+                 commit_free commit_free_copy commit_cover_free ctx_view commit_progress_free \
+                 ctx_check_row ctx_check commit_progress_seq_free ctx_check_linear
 FORMAL_CTX_LONG := commit_progress_clear_free commit_progress_bound_free
 
 .PHONY: formal formal-setup formal-ctx-long $(addprefix formal-,$(FORMAL_PROOFS))
+FORMAL_SBY_PROOFS := $(filter-out ctx_check_linear,$(FORMAL_PROOFS))
 
 formal-ctx-long:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal FORMAL_BUILD=$(FORMAL_BUILD)_long \
@@ -40,7 +43,7 @@ formal: formal-setup
 # One proof: <sby file>_<task>; the result line has the status, engine summary and wall time. The
 # work folder is named (-d), so sby keeps no status database shared by the tasks of one .sby file:
 # two of them starting together could crash on it (sqlite "disk I/O error").
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+$(addprefix formal-,$(FORMAL_SBY_PROOFS)): formal-%:
 	@sby_file=trl_$(firstword $(subst _, ,$*)).sby; task=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
 	cd $(FORMAL_BUILD) && start=$$(date +%s); \
 	sby -f -d $${sby_file%.sby}_$$task $$sby_file $$task > $*.log 2>&1; rc=$$?; \
@@ -48,3 +51,20 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	how=$$(sed -n 's/.*summary: \(successful proof.*\|engine_0 ([a-z0-9 ]*) returned.*\)/\1/p' $*.log | tail -1); \
 	printf 'formal %-18s %-7s %4d s  %s\n' $* "$${status:-ERROR}" $$(( $$(date +%s) - start )) "$$how" \
 	  > $*.result; exit $$rc
+
+# ctx_check_linear: the check harness's netlist (the files of ctx_check_row), the row update
+# evaluated over GF(2) and compared with a bitwise CRC-32 (trl_ctx_check_linear.py).
+LINEAR_FILES := rtl/trl_pkg.sv rtl/trl_tmr_reg.sv rtl/trl_ctx_check.sv dv/sva/trl_formal_ctx_props.sv \
+                dv/formal/trl_formal_check.sv dv/formal/trl_ctx.f
+LINEAR_YOSYS := read_slang -D TRL_BUILD_FORMAL3 -D FORMAL -D CHECK_ROW -f trl_ctx.f trl_ctx_check.sv \
+                trl_formal_check.sv --top trl_formal_check; prep -flatten -top trl_formal_check; \
+                write_json check.json
+formal-ctx_check_linear:
+	@cd $(FORMAL_BUILD) && start=$$(date +%s); rm -rf ctx_check_linear && mkdir ctx_check_linear && \
+	cp $(LINEAR_FILES) ctx_check_linear/ && cd ctx_check_linear && \
+	{ yosys -q -l yosys.log -p '$(LINEAR_YOSYS)' && \
+	  python3 $(abspath $(FORMAL_DIR))/trl_ctx_check_linear.py check.json; } \
+	  > ../ctx_check_linear.log 2>&1; rc=$$?; cd ..; \
+	status=$$(sed -n 's/^ctx_check_linear \([A-Z]*\):.*/\1/p' ctx_check_linear.log | tail -1); \
+	printf 'formal %-18s %-7s %4d s  %s\n' ctx_check_linear "$${status:-ERROR}" $$(( $$(date +%s) - start )) \
+	  "GF(2) evaluation of the netlist" > ctx_check_linear.result; exit $$rc
