@@ -77,7 +77,9 @@ property is also bound as concurrent SVA in the simulation benches. Times are fr
 clean-clone CI run (one job, beside the bench builds; 13 of 13 in 319 s; 389 s in the run of
 c8ba35b), except the long ones and the two rows added since (commit_check, ctx_check_linear:
 single runs of ``make formal FORMAL_JOBS=1 FORMAL_PROOFS=...`` on the shared machine, load about
-20; 46 s and 5 s of CPU, so about 51 s more on one core).
+20; 46 s and 5 s of CPU, so about 51 s more on one core). The whole list, ``make formal
+FORMAL_JOBS=2`` on the shared machine (load about 25), on 964f810: 15 of 15 PASS, 422 s wall,
+519 s of CPU.
 
 .. csv-table::
    :header-rows: 1
