@@ -91,8 +91,8 @@ FORMAL_JOBS=2`` on the shared machine (load about 25), on 964f810: 15 of 15 PASS
    pack_build | packet building of every frame: every packet once, in module order, its top-ranked latents, packets within their guarantee whole | k-induction, unbounded | PASS, 65 s
    pack_lane | lane striping of every frame, every lane word and ``lane_sof_o``, frame zero-filled to C | k-induction, unbounded | PASS, 20 s
    pack_rank_lemma | the rank order the packet stage relies on | bmc, bitwuzla | PASS, 61 s
-   commit_check | the same with the real trl_ctx_check in the loop: ARMED only on its done with code 0, CRC_WRITTEN and no uncorrectable staging word in the pass; its CRC register cut free (the rules read the code, not the CRC value) | abc scorr; pdr, unbounded | PASS, 72 s
    commit_free, commit_free_copy | SWAP only from ARMED, ARMED only after CHECKING passed; also with one state copy free | abc pdr, unbounded | PASS, 12 s, 21 s
+   commit_check | the same with the real trl_ctx_check in the loop: ARMED only on its done with code 0, CRC_WRITTEN and no uncorrectable staging word in the pass; its CRC register cut free (the rules read the code, not the CRC value) | abc scorr; pdr, unbounded | PASS, 72 s
    commit_cover_free | SWAP reachable | cover, bitwuzla | PASS, 14 s
    ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
@@ -133,10 +133,10 @@ Tried and not closed (by name only; the harness variants marked so were not kept
    commit_check_full (commit_check without the CRC cut) | abc pdr; abc scorr; pdr | open | pdr: open at frame 45 after 9 minutes; scorr; pdr: 8 of 11 properties in 1 minute, armed_ok, history_ok and kill_ok open after 16 minutes
    commit_check, k-induction (not kept) | smtbmc yices, depth 40 | not run | base case PASS to depth 40 (bounded); induction FAIL (kill_ok: a step in CHECKING during crossing 0, unreachable); not pursued once scorr; pdr closed it
    commit_check with the check's plain reference in the loop, its rules asserted or assumed as ctx_check proves them (not kept) | abc pdr | not run | open at frames 34 and 39 after 4 minutes
-   ctx_check_ref (no cut, own bitwise CRC) | abc pdr | open at frames 15 and 19 | open at frame 14 after 5 minutes
-   ctx_check_ref with lemmas (own CRC = register, codes agree; the register's rules assumed as proved; not kept) | smtbmc bitwuzla, k-induction depth 2 | not run | base PASS; induction step undecided after 3 minutes: it needs two copies of the bitwise update equal on every value, the same XOR equivalence as below
+   ctx_check_ref (no cut, own bitwise CRC) | abc pdr; abc scorr; pdr | open at frames 15 and 19 | pdr: open at frame 14 after 5 minutes; scorr; pdr: open after 11 minutes
+   ctx_check_ref with lemmas (own CRC = register, codes agree; the register's rules assumed as proved; not kept) | smtbmc bitwuzla, k-induction depth 2 | not run | base PASS; induction step undecided after 2 to 5 minutes (no cut, update input cut, register input cut): it needs two copies of the bitwise update equal on every value, the same XOR equivalence as below
    ctx_check_row on every value (no unit-vector bound; not kept) | smtbmc yices; abc bmc3; depth 6 | not run | yices: step 5 undecided after 10 minutes; bmc3: step 4 open after 3 minutes (XOR equivalence); the fact is ctx_check_linear's
-   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; superseded by ctx_check_linear
+   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; boolector: step 5 undecided after 10 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; superseded by ctx_check_linear
 
 Open (README, Known issues): ctx_check_ref as one end-to-end proof (its statement follows from
 ctx_check and ctx_check_linear as above); the packer's first-frame checks (pack_guarantee_free and
