@@ -75,11 +75,11 @@ Formal
 ``make formal`` (in CI) runs SymbiYosys on the formal build (3 modules, ``TRL_BUILD_FORMAL3``); each
 property is also bound as concurrent SVA in the simulation benches. Times are from an earlier
 clean-clone CI run (one job, beside the bench builds; 13 of 13 in 319 s; 389 s in the run of
-c8ba35b), except the long ones and the two rows added since (commit_check, ctx_check_linear:
+c8ba35b), except the long ones and the two rows added since (commit_check, ctx_check_crc:
 single runs of ``make formal FORMAL_JOBS=1 FORMAL_PROOFS=...`` on the shared machine, load about
-20; 46 s and 5 s of CPU, so about 51 s more on one core). The whole list, ``make formal
-FORMAL_JOBS=2`` on the shared machine (load about 25), on 964f810: 15 of 15 PASS, 422 s wall,
-519 s of CPU.
+20; 46 s and 19 s of CPU, so about 65 s more on one core). The whole list, ``make formal
+FORMAL_JOBS=2`` on the shared machine (load about 25), on 964f810 (with the netlist evaluator in
+ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU.
 
 .. csv-table::
    :header-rows: 1
@@ -96,7 +96,7 @@ FORMAL_JOBS=2`` on the shared machine (load about 25), on 964f810: 15 of 15 PASS
    commit_cover_free | SWAP reachable | cover, bitwuzla | PASS, 14 s
    ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
-   ctx_check_linear | the same update, read from the check harness's Yosys netlist with start 0 and the update flag 1, is affine over GF(2) in the 608 register and row bits (only XOR, NOT and constant masks on their paths) and equal to a bitwise CRC-32 column by column, so on every register and row value | GF(2) evaluation of the netlist (``trl_ctx_check_linear.py``), exact | PASS, 5 s
+   ctx_check_crc | the same update (crc_d, take on, start 0, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 19 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
    commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
    commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s
@@ -108,16 +108,14 @@ crossing), whose pack_lane induction needed two harness lemmas (below). Each pro
 fail on a planted fault in a scratch copy of ``rtl/`` (the Top-level testplan lists them); for the
 two new rows: the check's uncorrectable input tied to 0 at its instance in trl_ctx_commit, and its
 CRC_WRITTEN input tied to 1, each fail commit_check (armed_ok, steps 55 and 45, 38 s and 32 s);
-the polynomial 0xEDB88321 in trl_ctx_check fails ctx_check_linear (column of register bit 0),
-and so do, on a copy of the netlist, a row bit dropped from the check's partial-CRC XOR, one
-bit of a register column flipped, an XOR made an AND and the update select moved onto a register
-bit.
+the polynomial 0xEDB88321 in trl_ctx_check fails ctx_check_crc (the miter output asserted by
+ABC's random simulation, 9 s).
 
 SWAP after a passing check: commit_check proves it with the real check, whose code
 ctx_check ties to the plain reference (rows 0..9 in order, UNCORR, CRC against STAGE_CRC on the
 check's CRC register, RANGE) with every check input free but the row (0..9, as the commit
 harness presents it from the phase and ctx_view proves of trl_ctx), so in the commit harness too; the
-register's row update is the bitwise CRC-32 on every value (ctx_check_linear; ctx_check_row on
+register's row update is the bitwise CRC-32 on every value (ctx_check_crc; ctx_check_row on
 the unit vectors by SMT as a second check), and ctx_check proves it updated only on a taken row
 and INIT at start. No free stand-in is left in that chain (commit_free and the progress tasks keep
 theirs). commit_cover_check (by name) reaches SWAP with the real check and the CRC cut at step 65
@@ -135,11 +133,13 @@ Tried and not closed (by name only; the harness variants marked so were not kept
    commit_check with the check's plain reference in the loop, its rules asserted or assumed as ctx_check proves them (not kept) | abc pdr | not run | open at frames 34 and 39 after 4 minutes
    ctx_check_ref (no cut, own bitwise CRC) | abc pdr; abc scorr; pdr | open at frames 15 and 19 | pdr: open at frame 14 after 5 minutes; scorr; pdr: open after 11 minutes
    ctx_check_ref with lemmas (own CRC = register, codes agree; the register's rules assumed as proved; not kept) | smtbmc bitwuzla, k-induction depth 2 | not run | base PASS; induction step undecided after 2 to 5 minutes (no cut, update input cut, register input cut): it needs two copies of the bitwise update equal on every value, the same XOR equivalence as below
-   ctx_check_row on every value (no unit-vector bound; not kept) | smtbmc yices; abc bmc3; depth 6 | not run | yices: step 5 undecided after 10 minutes; bmc3: step 4 open after 3 minutes (XOR equivalence); the fact is ctx_check_linear's
-   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; boolector: step 5 undecided after 10 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; superseded by ctx_check_linear
+   ctx_check_row on every value (no unit-vector bound; not kept) | smtbmc yices; abc bmc3; depth 6 | not run | yices: step 5 undecided after 10 minutes; bmc3: step 4 open after 3 minutes (XOR equivalence); the fact is ctx_check_crc's
+   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; boolector: step 5 undecided after 10 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; superseded by ctx_check_crc
+   ctx_check_crc's miter, SAT-based (not kept) | ABC ``&cec -m``; ABC ``iprove`` | not run | both undecided after 150 s (XOR equivalence); the BDD step decides it in 10 s
+   ctx_check_crc's miter, BDD on a failing miter | ABC ``collapse`` | not run | with the planted polynomial the miter's OR of 32 parities did not collapse in 5 minutes, hence random simulation first
 
 Open (README, Known issues): ctx_check_ref as one end-to-end proof (its statement follows from
-ctx_check and ctx_check_linear as above); the packer's first-frame checks (pack_guarantee_free and
+ctx_check and ctx_check_crc as above); the packer's first-frame checks (pack_guarantee_free and
 the rest) were not rerun after the packer's stage proofs replaced them. pack_lane's induction rests on two harness
 lemmas (the timing event is valid from crossing 1 of a lock; a frame needs a non-zero crossing
 count). Formal rests on written arguments in three places: the packer's whole-packet and chain

@@ -10,16 +10,16 @@ FORMAL_JOBS   ?= 2
 # (FORMAL_PROOFS=...), outside CI: the packer's first-frame checks pack_guarantee_free,
 # pack_frame_cap_free, pack_frame_free, pack_guarantee, pack_frame (bounded, trl_pack.sby),
 # commit_check_full (no CRC cut, does not close), commit_cover_check (SWAP reachable with the real
-# check), ctx_check_ref and ctx_check_row_pairs (context store, not closed). ctx_check_linear is no
-# SymbiYosys task: trl_ctx_check_linear.py reads the check harness's Yosys netlist.
+# check), ctx_check_ref and ctx_check_row_pairs (context store, not closed). ctx_check_crc is no
+# SymbiYosys task: a Yosys miter and ABC (rule below).
 # `make formal-ctx-long`: the context store's two long proofs (7 and 13 minutes), outside CI.
 FORMAL_PROOFS ?= commit_check pack_build pack_lane pack_rank_lemma pack_alloc pack_deficit \
                  commit_free commit_free_copy commit_cover_free ctx_view commit_progress_free \
-                 ctx_check_row ctx_check commit_progress_seq_free ctx_check_linear
+                 ctx_check_row ctx_check commit_progress_seq_free ctx_check_crc
 FORMAL_CTX_LONG := commit_progress_clear_free commit_progress_bound_free
 
 .PHONY: formal formal-setup formal-ctx-long $(addprefix formal-,$(FORMAL_PROOFS))
-FORMAL_SBY_PROOFS := $(filter-out ctx_check_linear,$(FORMAL_PROOFS))
+FORMAL_SBY_PROOFS := $(filter-out ctx_check_crc,$(FORMAL_PROOFS))
 
 formal-ctx-long:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal FORMAL_BUILD=$(FORMAL_BUILD)_long \
@@ -52,19 +52,22 @@ $(addprefix formal-,$(FORMAL_SBY_PROOFS)): formal-%:
 	printf 'formal %-18s %-7s %4d s  %s\n' $* "$${status:-ERROR}" $$(( $$(date +%s) - start )) "$$how" \
 	  > $*.result; exit $$rc
 
-# ctx_check_linear: the check harness's netlist (the files of ctx_check_row), the row update
-# evaluated over GF(2) and compared with a bitwise CRC-32 (trl_ctx_check_linear.py).
-LINEAR_FILES := rtl/trl_pkg.sv rtl/trl_tmr_reg.sv rtl/trl_ctx_check.sv dv/sva/trl_formal_ctx_props.sv \
-                dv/formal/trl_formal_check.sv dv/formal/trl_ctx.f
-LINEAR_YOSYS := read_slang -D TRL_BUILD_FORMAL3 -D FORMAL -D CHECK_ROW -f trl_ctx.f trl_ctx_check.sv \
-                trl_formal_check.sv --top trl_formal_check; prep -flatten -top trl_formal_check; \
-                write_json check.json
-formal-ctx_check_linear:
-	@cd $(FORMAL_BUILD) && start=$$(date +%s); rm -rf ctx_check_linear && mkdir ctx_check_linear && \
-	cp $(LINEAR_FILES) ctx_check_linear/ && cd ctx_check_linear && \
-	{ yosys -q -l yosys.log -p '$(LINEAR_YOSYS)' && \
-	  python3 $(abspath $(FORMAL_DIR))/trl_ctx_check_linear.py check.json; } \
-	  > ../ctx_check_linear.log 2>&1; rc=$$?; cd ..; \
-	status=$$(sed -n 's/^ctx_check_linear \([A-Z]*\):.*/\1/p' ctx_check_linear.log | tail -1); \
-	printf 'formal %-18s %-7s %4d s  %s\n' ctx_check_linear "$${status:-ERROR}" $$(( $$(date +%s) - start )) \
-	  "GF(2) evaluation of the netlist" > ctx_check_linear.result; exit $$rc
+# ctx_check_crc: Yosys miter of the check's row update against the bitwise CRC-32
+# (trl_ctx_check_crc.ys), then ABC on its AIGER: random simulation for a counterexample, then global
+# BDDs (collapse), which decide this XOR equivalence where SAT sweeping does not.
+CRC_FILES := rtl/trl_pkg.sv rtl/trl_tmr_reg.sv rtl/trl_ctx_check.sv dv/sva/trl_formal_ctx_props.sv \
+             dv/formal/trl_formal_crc_check.sv dv/formal/trl_formal_crc_ref.sv dv/formal/trl_ctx.f \
+             dv/formal/trl_ctx_check_crc.ys
+formal-ctx_check_crc:
+	@cd $(FORMAL_BUILD) && start=$$(date +%s); rm -rf ctx_check_crc && mkdir ctx_check_crc && \
+	cp $(CRC_FILES) ctx_check_crc/ && cd ctx_check_crc && \
+	{ yosys -q -l yosys.log trl_ctx_check_crc.ys && \
+	  yosys-abc -c 'read_aiger miter.aig; strash; sim -F 1 -W 16' | tee sim.log && \
+	  ! grep -q 'asserted output' sim.log && \
+	  timeout 300 yosys-abc -c 'read_aiger miter.aig; strash; collapse; strash; iprove'; } \
+	  > ../ctx_check_crc.log 2>&1; rc=$$?; cd ..; \
+	if grep -q 'asserted output' ctx_check_crc.log; then status=FAIL; \
+	elif [ $$rc -eq 0 ] && grep -q '^UNSATISFIABLE' ctx_check_crc.log; then status=PASS; \
+	elif [ $$rc -eq 124 ]; then status=TIMEOUT; else status=ERROR; fi; \
+	printf 'formal %-18s %-7s %4d s  %s\n' ctx_check_crc $$status $$(( $$(date +%s) - start )) \
+	  "miter, abc sim then collapse (BDD)" > ctx_check_crc.result; [ $$status = PASS ]
