@@ -250,6 +250,33 @@ module trl_mac
     );
   end
 
+  // ------------------------------------------------------------ lanes' phase control
+  // One-hot phase of the next cycle, registered in every trl_mac_l1 and trl_mac_l2, so these nets
+  // end in the 2 N copy flops and in no lane logic: phase 1 while unlocked (phase 0), as after a
+  // locking strobe now; phase 0 after a forced value. A copy equals the decode of its own cycle's
+  // phase on every locked cycle but F; where it differs, no lane result is used:
+  //   unlocked   the lanes run phase 1, on the locking cycle (0, 0) too; A, B and C are cleared,
+  //              lat.valid is 0 until (4, 9), and frame 0's first load is at (2, 1).
+  //   forced F   the lanes run the phase due, where the decode runs none (a jump shows 15 too:
+  //              Timing, Phase restart). What they load at F's edge is read only with
+  //              lat.valid, 0 from F + 1 (lat_ctl loads on phase 8 only, and C is cleared while
+  //              unlocked) until (4, 9) of the new lock, and frame 0's schedule reloads every
+  //              lane register before that.
+  //   F + 1      phase 0, as the decode.
+  // One copy per instance, datapath: it reloads every cycle, so an upset spoils one frame of one
+  // module.
+  logic [     PHASE_BITS-1:0] next_phase;
+  logic [CYCLES_PER_XING-1:0] next_phase_hot;
+
+  assign next_phase = (timing.phase >= PHASE_BITS'(CYCLES_PER_XING - 1)) ? '0 :
+      timing.phase + PHASE_BITS'(1);
+
+  always_comb begin
+    for (int p = 0; p < CYCLES_PER_XING; p++) begin
+      next_phase_hot[p] = next_phase == PHASE_BITS'(p);
+    end
+  end
+
   // ------------------------------------------------------------ lanes, per module
   logic [NUM_MODULES-1:0][NUM_LATENTS-1:0][LATENT_BITS-1:0] latent;
   logic [NUM_MODULES-1:0][LATENT_BITS-1:0] threshold;
@@ -259,7 +286,7 @@ module trl_mac
 
     trl_mac_l1 u_l1 (
         .clk_i        (clk_i),
-        .phase_i      (timing.phase),
+        .next_phase_i (next_phase_hot),
         .act_valid_i  (act.valid),
         .act_i        (act.act[m]),
         .weight_word_i(ctx.l1_word[m]),
@@ -269,7 +296,7 @@ module trl_mac
 
     trl_mac_l2 u_l2 (
         .clk_i        (clk_i),
-        .phase_i      (timing.phase),
+        .next_phase_i (next_phase_hot),
         .in_i         (l1_out),
         .weight_word_i(ctx.l2_word[m]),
         .param_word_i (ctx.l2_param[m]),

@@ -3,15 +3,15 @@
 module trl_mac_l1
   import trl_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic [PHASE_BITS-1:0]               phase_i,
-    input  logic                                act_valid_i,    // phase 1 of crossing t+2
-    input  logic [ NUM_CELLS-1:0][ACT_BITS-1:0] act_i,
+    input  logic                                     clk_i,
+    input  logic [CYCLES_PER_XING-1:0]               next_phase_i,   // one-hot, from trl_mac
+    input  logic                                     act_valid_i,    // phase 1 of crossing t+2
+    input  logic [      NUM_CELLS-1:0][ACT_BITS-1:0] act_i,
     /* verilator lint_off UNUSEDSIGNAL */  // slot 4 and bits [31:30] carry no layer-1 weight
-    input  logic [ DATA_BITS-1:0]               weight_word_i,  // layer-1 view, word 0
+    input  logic [      DATA_BITS-1:0]               weight_word_i,  // layer-1 view, word 0
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [ DATA_BITS-1:0]               param_word_i,   // layer-1 view, parameter word
-    output logic [L1_OUTPUTS-1:0][ACT_BITS-1:0] out_o           // held (t+3,5)..(t+4,4)
+    input  logic [      DATA_BITS-1:0]               param_word_i,   // layer-1 view, parameter word
+    output logic [     L1_OUTPUTS-1:0][ACT_BITS-1:0] out_o           // held (t+3,5)..(t+4,4)
 );
   // Schedule of frame t, cycle (crossing, phase); row r is on the stream at phase (r + 2) mod 10:
   //   (t+2,1)              map captured
@@ -50,6 +50,7 @@ module trl_mac_l1
     return int'(QUAD_DIM * row + col);
   endfunction
 
+  logic [CYCLES_PER_XING-1:0] phase_now;  // one-hot copy of this cycle's phase
   logic [CTX_ROWS-1:0] row_now;  // one-hot: row on the stream in this cycle
   logic [NUM_CELLS-1:0][ACT_BITS-1:0] map_q;
   logic signed [BIAS_BITS-1:0] bias_q[L1_FILTERS];
@@ -57,14 +58,19 @@ module trl_mac_l1
   logic bias_phase;
   logic acc_load;
 
+  // This instance's copy of the phase (trl_mac says where it differs from the phase itself).
+  always_ff @(posedge clk_i) begin
+    phase_now <= next_phase_i;
+  end
+
   always_comb begin
     for (int r = 0; r < CTX_ROWS; r++) begin
-      row_now[r] = phase_i == PHASE_BITS'((r + STREAM_LAT) % CYCLES_PER_XING);
+      row_now[r] = phase_now[(r+STREAM_LAT)%CYCLES_PER_XING];
     end
   end
 
-  assign bias_phase = phase_i == PH_BIAS;
-  assign acc_load   = phase_i == PH_ACC_LOAD;
+  assign bias_phase = phase_now[PH_BIAS];
+  assign acc_load   = phase_now[PH_ACC_LOAD];
 
   // One map register: frame t+1 is captured at (t+3,1), after tap 8 of frame t at (t+3,0).
   always_ff @(posedge clk_i) begin
@@ -143,10 +149,10 @@ module trl_mac_l1
         // Stage then output: the output must change only at (t+3,4), when layer 2 of frame t-1
         // has read it for the last time.
         always_ff @(posedge clk_i) begin
-          if (phase_i == PH_REQUANT) begin
+          if (phase_now[PH_REQUANT]) begin
             out_stage_q <= out_d;
           end
-          if (phase_i == PH_OUT) begin
+          if (phase_now[PH_OUT]) begin
             out_o[LANE] <= out_stage_q;
           end
         end

@@ -3,15 +3,15 @@
 module trl_mac_l2
   import trl_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic [  PHASE_BITS-1:0]                  phase_i,
-    input  logic [  L1_OUTPUTS-1:0][   ACT_BITS-1:0] in_i,           // layer-1 outputs
+    input  logic                                        clk_i,
+    input  logic [CYCLES_PER_XING-1:0]                  next_phase_i,   // one-hot, from trl_mac
+    input  logic [     L1_OUTPUTS-1:0][   ACT_BITS-1:0] in_i,           // layer-1 outputs
     /* verilator lint_off UNUSEDSIGNAL */  // unused slots and bits [31:30] carry no weight
-    input  logic [CTX_L2_WORDS-1:0][  DATA_BITS-1:0] weight_word_i,  // words 1..16
+    input  logic [   CTX_L2_WORDS-1:0][  DATA_BITS-1:0] weight_word_i,  // words 1..16
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [   DATA_BITS-1:0]                  param_word_i,   // parameter word
-    output logic [ NUM_LATENTS-1:0][LATENT_BITS-1:0] latent_o,       // loaded at (t+4,8)
-    output logic [ LATENT_BITS-1:0]                  threshold_o     // loaded at (t+4,8)
+    input  logic [      DATA_BITS-1:0]                  param_word_i,   // parameter word
+    output logic [    NUM_LATENTS-1:0][LATENT_BITS-1:0] latent_o,       // loaded at (t+4,8)
+    output logic [    LATENT_BITS-1:0]                  threshold_o     // loaded at (t+4,8)
 );
   // Schedule of frame t, cycle (crossing, phase); row r is on the stream at phase (r + 2) mod 10:
   //   (t+3,5)..(t+4,4)     product of every lane at rows 3..9, 0, 1, 2
@@ -86,6 +86,7 @@ module trl_mac_l2
   endfunction
 
   // ------------------------------------------------------------ stream rows and parameters
+  logic [CYCLES_PER_XING-1:0] phase_now;  // one-hot copy of this cycle's phase
   logic [CTX_ROWS-1:0] row_now;  // one-hot: row on the stream in this cycle
   logic [CTX_ROWS-1:0] row_prev;  // one-hot: row of the previous cycle (products, param_q)
   logic [DATA_BITS-1:0] param_q;
@@ -96,14 +97,19 @@ module trl_mac_l2
   logic signed [ACC_BITS-1:0] seg_lo[L2_LANES];  // segment of the lane's first neuron
   logic signed [ACC_BITS-1:0] seg_hi[L2_LANES];  // segment of its second neuron, split lanes
 
+  // This instance's copy of the phase (trl_mac says where it differs from the phase itself).
+  always_ff @(posedge clk_i) begin
+    phase_now <= next_phase_i;
+  end
+
   always_comb begin
     for (int r = 0; r < CTX_ROWS; r++) begin
-      row_now[r]  = phase_i == PHASE_BITS'((r + STREAM_LAT) % CYCLES_PER_XING);
-      row_prev[r] = phase_i == PHASE_BITS'((r + STREAM_LAT + 1) % CYCLES_PER_XING);
+      row_now[r]  = phase_now[(r+STREAM_LAT)%CYCLES_PER_XING];
+      row_prev[r] = phase_now[(r+STREAM_LAT+1)%CYCLES_PER_XING];
     end
   end
 
-  assign seg_load = phase_i == PH_SEG_LOAD;
+  assign seg_load = phase_now[PH_SEG_LOAD];
 
   always_ff @(posedge clk_i) begin
     param_q <= param_word_i;
@@ -125,7 +131,7 @@ module trl_mac_l2
     if (row_prev[THRESHOLD_ROW]) begin
       threshold_q <= param_q[THRESHOLD_LSB+:LATENT_BITS];
     end
-    if (phase_i == PH_OUT) begin
+    if (phase_now[PH_OUT]) begin
       threshold_o <= threshold_q;
     end
   end
@@ -213,12 +219,12 @@ module trl_mac_l2
     end
 
     always_ff @(posedge clk_i) begin
-      if (phase_i == PH_REDUCE1) begin
+      if (phase_now[PH_REDUCE1]) begin
         part_q[0] <= add3(seg[0], seg[1], seg[2]);
         part_q[1] <= add3(seg[3], seg[4], seg[5]);
         part_q[2] <= add3(seg[6], seg[7], ACC_BITS'(bias_q[n]));
       end
-      if (phase_i == PH_REDUCE2) begin
+      if (phase_now[PH_REDUCE2]) begin
         pre_q <= add3(part_q[0], part_q[1], part_q[2]);
       end
     end
@@ -232,7 +238,7 @@ module trl_mac_l2
     );
 
     always_ff @(posedge clk_i) begin
-      if (phase_i == PH_OUT) begin
+      if (phase_now[PH_OUT]) begin
         latent_o[n] <= latent_d;
       end
     end

@@ -163,13 +163,14 @@ bind trl_ram_1r1w trl_ram_1r1w_sva #(
 );
 
 bind trl_mac trl_mac_sva u_mac_sva (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .locked_i   (timing.locked),
-    .phase_i    (timing.phase),
-    .act_valid_i(act.valid),
-    .lat_valid_i(lat.valid),
-    .ctx_row_i  (ctx.row)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .locked_i        (timing.locked),
+    .phase_i         (timing.phase),
+    .next_phase_hot_i(next_phase_hot),
+    .act_valid_i     (act.valid),
+    .lat_valid_i     (lat.valid),
+    .ctx_row_i       (ctx.row)
 );
 
 bind trl_fmt trl_fmt_sva u_fmt_sva (
