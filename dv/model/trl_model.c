@@ -951,7 +951,6 @@ typedef struct {
   int run_len;
   int last_strobe_t;  /* cycle of the newest strobe, for the run's order */
   int trip_t;         /* cycle the phase counter shows 15 after a run of four, -1 none */
-  int upset_shift;    /* block phase minus the sender's after a two-copy upset in 0..9 */
   arrival_t arrival[MAX_MODULES][RING];
 
   mstate_ev_t *mstate[MAX_MODULES];
@@ -2326,19 +2325,26 @@ static fc_slot_t *fc_slot(int xing) {
   return f;
 }
 
+static int fc_code_known(int code) {
+  return code == FC_IDLE || code == FC_BCR || code == FC_RESYNC || code == FC_TEST ||
+         code == FC_LINK_RESET;
+}
+
 /* A strobe the block sees on phase p of cycle t (crossing k): after the lock one off phase 0 is
- * counted; four in a row on one phase, with no other strobe between, trip the block. */
-static void strobe_seen(int k, int t, int p) {
+ * counted; four in a row on one phase with a code of the table, no other such strobe between,
+ * trip the block. A strobe with another code (noise) neither counts in a run nor ends one. */
+static void strobe_seen(int k, int t, int p, int code) {
   if (t < model.last_strobe_t) {
     fprintf(stderr, "trl_model: strobe of cycle %d given after one of cycle %d\n", t,
             model.last_strobe_t);
   }
   model.last_strobe_t = t;
+  if (p != 0) fc_slot(k)->offphase++;
+  if (!fc_code_known(code & 0xFF)) return;
   if (p == 0) {
     model.run_len = 0;
     return;
   }
-  fc_slot(k)->offphase++;
   if (model.run_len > 0 && model.run_phase == p) {
     model.run_len++;
   } else {
@@ -2363,11 +2369,7 @@ void trl_model_fc(int xing, int code) {
   }
   xing = ix(xing);
   advance_time(xing);
-  if (model.locked && model.upset_shift != 0) {  /* off phase to the upset counter: counted only */
-    strobe_seen(xing, CYCLES_PER_XING * xing, model.upset_shift);
-    return;
-  }
-  if (model.locked) strobe_seen(xing, CYCLES_PER_XING * xing, 0);
+  if (model.locked) strobe_seen(xing, CYCLES_PER_XING * xing, 0, code);
   model.locked = 1;
   model.last_strobe_t = CYCLES_PER_XING * xing;
   warn_late("fast command", xing);
@@ -2377,7 +2379,7 @@ void trl_model_fc(int xing, int code) {
   fc_slot(xing)->code = code & 0xFF;
 }
 
-void trl_model_fc_offphase(int xing, int phase) {
+void trl_model_fc_offphase(int xing, int phase, int code) {
   ensure_ready();
   if (xing < 0) return;
   if (phase < 1 || phase >= CYCLES_PER_XING) {
@@ -2391,12 +2393,7 @@ void trl_model_fc_offphase(int xing, int phase) {
   if (!model.locked) return;
   xing = ix(xing);
   advance_time(xing);
-  int seen = (phase + model.upset_shift) % CYCLES_PER_XING;
-  if (seen == 0) {
-    fprintf(stderr, "trl_model: strobe on the upset counter's phase 0 not modelled, ignored\n");
-    return;
-  }
-  strobe_seen(xing, CYCLES_PER_XING * xing + phase, seen);
+  strobe_seen(xing, CYCLES_PER_XING * xing + phase, phase, code);
 }
 
 int trl_model_restart_due(int *xing, int *phase) {
@@ -2407,20 +2404,15 @@ int trl_model_restart_due(int *xing, int *phase) {
   return 1;
 }
 
+/* A phase jump (Timing, Phase restart): any value other than the phase due is a forced value. */
 void trl_model_phase_upset(int xing, int phase, int value) {
   ensure_ready();
-  if (!model.locked || xing < 0 || phase < 1 || phase >= CYCLES_PER_XING || value < 0 ||
-      value >= CYCLES_PER_XING || value == phase) {
-    fprintf(stderr, "trl_model: phase upset to %d on (%d, %d) ignored\n", value, xing, phase);
+  if (value < 0 || value > 15 || value == phase) {
+    fprintf(stderr, "trl_model: phase upset to %d on (%d, %d) is no jump, ignored\n", value, xing,
+            phase);
     return;
   }
-  trip_check(xing, phase);
-  int k = ix(xing);
-  int t = CYCLES_PER_XING * k + phase;
-  advance_time(k);
-  store_to(t - 1, 1);
-  voter_mismatch(t);  /* two copies against the third for one cycle */
-  model.upset_shift = (value - phase + CYCLES_PER_XING) % CYCLES_PER_XING;
+  trl_model_phase_restart(xing, phase);
 }
 
 void trl_model_input(int xing, int module, const int *codes, int valid_mask) {
@@ -2821,7 +2813,6 @@ static void restart_at(int k, int phase, int forced) {
   model.locked = 0;
   model.run_len = 0;
   model.trip_t = -1;
-  model.upset_shift = 0;
 }
 
 int trl_model_alarm(int xing) {

@@ -40,13 +40,15 @@ void trl_model_reset(int num_modules);
 /* Fast command strobed on phase 0 of crossing xing (the first call is the lock, xing 0).
  * Codes outside the table are counted and ignored. */
 void trl_model_fc(int xing, int code);
-/* Strobe on phase 1..9 of crossing xing after the lock: counted only. Strobes are given in time
- * order (a crossing's phase-0 strobe first). Four in a row on one phase, with no other strobe
- * between (crossings without a strobe do not break the run), restart the block on the second
- * cycle after the fourth (Fast commands): as trl_model_phase_restart on that cycle, without the
- * voter mismatch. The restart is applied by the first call given for that cycle or later, and by
- * the next trl_model_fc of the new count (the relock); a strobe on that cycle is ignored. */
-void trl_model_fc_offphase(int xing, int phase);
+/* Strobe with code on phase 1..9 of crossing xing after the lock: counted only. Strobes are
+ * given in time order (a crossing's phase-0 strobe first). Four in a row on one phase with a code
+ * of the table, no other such strobe between (crossings without a strobe and strobes with a code
+ * outside the table, on any phase, do not break the run; a phase-0 strobe with a code of the
+ * table does), restart the block on the second cycle after the fourth (Fast commands): as
+ * trl_model_phase_restart on that cycle, without the voter mismatch. The restart is applied by
+ * the first call given for that cycle or later, and by the next trl_model_fc of the new count
+ * (the relock); a strobe on that cycle is ignored. */
+void trl_model_fc_offphase(int xing, int phase, int code);
 /* 1 while such a restart is due: *xing, *phase get its cycle in the present count. */
 int trl_model_restart_due(int *xing, int *phase);
 
@@ -245,8 +247,9 @@ int trl_model_last_swap(int *module);
  * after a SWAP..RETURN trip (the table names WATCHDOG only for CHECKING and ARMED). */
 void trl_model_commit_force(int xing, int phase, int state);
 
-/* Test access, phase restart: two copies of the phase counter forced outside 0..9 on cycle
- * (xing, phase), given right after that cycle is driven and before any call of a later cycle.
+/* Test access, phase restart: two copies of the phase counter forced outside 0..9 (or a jump,
+ * trl_model_phase_upset) on cycle (xing, phase), given right after that cycle is driven and
+ * before any call of a later cycle.
  * Restarted: crossing count (the next trl_model_fc is crossing 0 of the new lock), ring (arrivals
  * of the old count read as zero codes), BC, training window; frames whose allocation (phase 6
  * of crossing t + 5) is not before the forced cycle are dropped. Kept: configuration (a pending
@@ -263,13 +266,9 @@ void trl_model_commit_force(int xing, int phase, int state);
  * forced cycle (the frame being sent, cut, and those before), not a frame allocated after the
  * last of those. */
 void trl_model_phase_restart(int xing, int phase);
-/* Test access: two copies of the phase counter written to value in 0..9, other than phase, on
- * cycle (xing, phase), phase 1..9 (after the crossing's strobe was taken): a cycle of voter
- * mismatch, and from then the block counts value + i on cycle (xing, phase + i), so every strobe
- * given after it (trl_model_fc, trl_model_fc_offphase, sender's time) is off phase to the block
- * and counted; the fourth on one phase restarts the block as above. Outputs, FRAME_ERR_CNT and
- * TRAIN_DROP_CNT are not specified until the relock (the model's are its guess); give no
- * register access, command or backdoor event until then. */
+/* Test access, phase jump: two copies of the phase counter or of its shadow u_phase_due written
+ * to value (0..15, other than the phase due) on cycle (xing, phase): a forced value, exactly
+ * trl_model_phase_restart(xing, phase). */
 void trl_model_phase_upset(int xing, int phase, int value);
 /* Test access: two copies of u_fc.u_train_left written to left during cycle (xing, phase), phase
  * 2..9 (the training decision of crossing xing is taken by then): training goes on from aligned

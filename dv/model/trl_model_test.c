@@ -820,7 +820,7 @@ static void test_registers(void) {
   trl_model_module_state(10, 1, 0, 0);
   for (int k = 0; k < 30; k++) {
     if (k == 3) trl_model_fc(k, 0x12);
-    if (k == 4) trl_model_fc_offphase(k, 5);
+    if (k == 4) trl_model_fc_offphase(k, 5, 0xA5);
     for (int m = 0; m < 4; m++) {
       if (m == 3 && k == 7) continue;  /* no beat at all */
       trl_model_input(k, m, codes, (m == 2 && k == 5) ? 0xFE : 0xFF);
@@ -2226,28 +2226,28 @@ static void test_offphase_break(void) {
   cx_to(4);
   for (int k = 5; k <= 7; k++) {  /* three on phase 3, then a phase-0 strobe and three more */
     cx_skip(k);
-    trl_model_fc_offphase(k, 3);
+    trl_model_fc_offphase(k, 3, 0xAA);
   }
   cx_to(8);
   for (int k = 8; k <= 10; k++) {
     cx_skip(k);
-    trl_model_fc_offphase(k, 3);
+    trl_model_fc_offphase(k, 3, 0xA5);
     due |= trl_model_restart_due(&x, &p);
   }
   cx_skip(11);  /* phase 4 between runs of three on phase 3 */
-  trl_model_fc_offphase(11, 4);
+  trl_model_fc_offphase(11, 4, 0x96);
   for (int k = 12; k <= 14; k++) {
     cx_skip(k);
-    trl_model_fc_offphase(k, 3);
+    trl_model_fc_offphase(k, 3, 0xF0);
   }
   cx_skip(15);
-  trl_model_fc_offphase(15, 4);
+  trl_model_fc_offphase(15, 4, 0x55);
   for (int k = 16; k <= 23; k++) {  /* alternating 2 and 7, two strobes in crossing 23 */
     cx_skip(k);
-    trl_model_fc_offphase(k, (k % 2) ? 7 : 2);
+    trl_model_fc_offphase(k, (k % 2) ? 7 : 2, 0xA5);
     due |= trl_model_restart_due(&x, &p);
   }
-  trl_model_fc_offphase(23, 9);
+  trl_model_fc_offphase(23, 9, 0xAA);
   due |= trl_model_restart_due(&x, &p);
   check(!due, "off-phase runs broken by a phase-0 strobe and by other phases: no restart due");
   cx_to(30);
@@ -2274,7 +2274,7 @@ static void trip_run(int forced, unsigned frames[6][MAX_WORDS], int d[6][MAX_MOD
   for (int i = 0; i < 4; i++) {
     cx_skip(at[i]);
     check(!trl_model_restart_due(&x, &p), "off-phase run: no restart due before the fourth");
-    trl_model_fc_offphase(at[i], (forced && i == 3) ? 5 : 4);
+    trl_model_fc_offphase(at[i], (forced && i == 3) ? 5 : 4, 0xA5);
   }
   if (forced) {
     trl_model_phase_restart(14, 6);
@@ -2321,7 +2321,7 @@ static void test_offphase_trip(void) {
     cx_to(9);
     for (int k = 10; k <= 13; k++) {
       cx_skip(k);
-      trl_model_fc_offphase(k, run_phase[i]);
+      trl_model_fc_offphase(k, run_phase[i], 0x96);
     }
     int due = trl_model_restart_due(&x, &p);
     unsigned bc = (header_of(7, 0) >> 3) & 0x1FFu;
@@ -2342,25 +2342,156 @@ static void test_offphase_trip(void) {
                  : "off-phase trip on phase 9: relocked by the next strobe, BC(0) = 0");
   }
 
-  /* two-copy upset to 7 on (20, 3): the strobes of 21..24 come on the block's phase 4, the fourth
-   * trips on (24, 2), the relock in crossing 25 of the sender */
+}
+
+/* Off-phase runs count only strobes with a code of the table (Fast commands): noise strobes on one
+ * phase never trip, and neither count in a run nor end one, on any phase. */
+#define A_FC_CODE_ERR_CNT 0x02C0
+#define NOISE_CODE 0x13 /* no code of the table */
+
+static void test_offphase_noise(void) {
+  int x = -1, p = -1;
+  int due = 0;
+  /* command-only sender: a BCR every 8 crossings, noise on phase 6 in every crossing between */
+  cx_reset();
+  cx_to(4);
+  for (int k = 5; k <= 22; k++) {
+    if (k % 8 == 0) cx_to(k);
+    else cx_skip(k);
+    trl_model_fc_offphase(k, 6, NOISE_CODE + k);
+    due |= trl_model_restart_due(&x, &p);
+  }
+  cx_to(24);
+  check(!due && rd(24, 2, A_FC_PHASE_ERR_CNT) == 18 && rd(24, 3, A_FC_STATUS) == 1 &&
+            rd(24, 4, A_WDOG_TRIP_CNT) == 0,
+        "noise strobes on one phase, 18 in a row: counted, no restart");
+  /* three on phase 3, a noise strobe on phase 3 and on phase 5, a noise phase-0 strobe, then the
+   * fourth of the table on phase 3: trip on (10, 5) */
+  cx_reset();
+  cx_to(4);
+  for (int k = 5; k <= 7; k++) {
+    cx_skip(k);
+    trl_model_fc_offphase(k, 3, 0xA5);
+  }
+  cx_skip(8);
+  trl_model_fc_offphase(8, 3, NOISE_CODE);
+  trl_model_fc_offphase(8, 5, NOISE_CODE);
+  trl_model_fc(9, NOISE_CODE);
+  cx_drive(9);
+  cx = 9;
+  check(!trl_model_restart_due(&x, &p), "noise on the run's phase, another and phase 0: no trip yet");
+  cx_skip(10);
+  trl_model_fc_offphase(10, 3, 0xAA);
+  due = trl_model_restart_due(&x, &p);
+  check(due && x == 10 && p == 5, "noise neither counts in a run nor ends one: the fourth trips");
+  cx = -1;
+  cx_to(4);
+  check(rd(4, 1, A_FC_PHASE_ERR_CNT) == 6 && rd(4, 2, A_FC_CODE_ERR_CNT) == 1 &&
+            rd(4, 3, A_WDOG_TRIP_CNT) == 1 && rd(4, 4, A_FC_STATUS) == 1 &&
+            rd(4, 5, A_VOTER_MISMATCH_CNT) == 0,
+        "noise in a run: six off-phase and one code error counted, one trip, relocked");
+  /* the run of the table breaks on a strobe of the table on another phase, not on noise there */
+  cx_reset();
+  cx_to(4);
+  for (int k = 5; k <= 7; k++) {
+    cx_skip(k);
+    trl_model_fc_offphase(k, 2, 0xF0);
+    trl_model_fc_offphase(k, 8, NOISE_CODE);
+  }
+  cx_skip(8);
+  trl_model_fc_offphase(8, 4, 0x55);
+  for (int k = 9; k <= 11; k++) {
+    cx_skip(k);
+    trl_model_fc_offphase(k, 2, 0xF0);
+  }
+  check(!trl_model_restart_due(&x, &p),
+        "a strobe of the table on another phase ends the run, noise between does not trip");
+  cx_skip(12);
+  trl_model_fc_offphase(12, 2, 0xF0);
+  due = trl_model_restart_due(&x, &p);
+  check(due && x == 12 && p == 4, "the new run on phase 2 trips at its fourth, (12, 4)");
+}
+
+/* A phase jump (two copies of the phase counter or of its shadow to another value, inside 0..9
+ * too) is a forced value: the same as trl_model_phase_restart on that cycle, no strobe waited for. */
+static void jump_run(int jump, int phase, unsigned frames[6][MAX_WORDS], int d[6][MAX_MODULES],
+                     unsigned *regs) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  busy_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  cx_codes1 = 1;
+  for (int b = 0; b < N4; b++) trl_model_bank_load(b, image);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 0, 0);
+  cx_to(14);
+  if (jump) trl_model_phase_upset(14, phase, (phase + 3) % 10);
+  else trl_model_phase_restart(14, phase);
+  cx = -1;
+  cx_to(12);
+  for (int t = 0; t < 6; t++) {
+    trl_model_frame(t, frames[t]);
+    trl_model_deficits(t, d[t]);
+  }
+  const int addr[7] = {A_WDOG_LAST, A_WDOG_TRIP_CNT, A_VOTER_MISMATCH_CNT, A_ERR_STATUS, A_ERR_CODE,
+                       A_FC_PHASE_ERR_CNT, A_FC_STATUS};
+  for (int i = 0; i < 7; i++) regs[i] = rd(12, 1 + i, addr[i]);
+}
+
+static void test_phase_jump(void) {
+  unsigned frames[2][6][MAX_WORDS];
+  int d[2][6][MAX_MODULES];
+  unsigned regs[2][7];
+  int x = -1, p = -1;
+  const int jump_phase[3] = {0, 3, 9};
+  for (int i = 0; i < 3; i++) {
+    memset(frames, 0, sizeof(frames));
+    memset(d, 0, sizeof(d));
+    jump_run(0, jump_phase[i], frames[0], d[0], regs[0]);
+    jump_run(1, jump_phase[i], frames[1], d[1], regs[1]);
+    check(memcmp(frames[0], frames[1], sizeof(frames[0])) == 0 &&
+              memcmp(d[0], d[1], sizeof(d[0])) == 0 && memcmp(regs[0], regs[1], sizeof(regs[0])) == 0 &&
+              (d[0][0][0] != 0 || d[0][1][0] != 0),
+          i == 0   ? "phase jump on phase 0: frames, D and registers as after a forced value"
+          : i == 1 ? "phase jump on phase 3: frames, D and registers as after a forced value"
+                   : "phase jump on phase 9: frames, D and registers as after a forced value");
+    check(regs[1][0] == 4 && regs[1][1] == 1 && regs[1][2] == 1 &&
+              regs[1][3] == (ERRS_VOTER_BIT | ERRS_WDOG_BIT) && regs[1][4] == 0x02D40020u &&
+              regs[1][5] == 0 && regs[1][6] == 1,
+          "phase jump: WDOG_LAST 4, one trip, one voter mismatch, no off-phase strobe, relocked");
+  }
+  /* the jump's cycle: unlocked at once, the next strobe is crossing 0 of the new lock */
   cx_reset();
   cx_to(20);
   trl_model_phase_upset(20, 3, 7);
-  int early = 0;
-  for (int k = 21; k <= 23; k++) {
-    cx_to(k);
-    early |= trl_model_restart_due(&x, &p);
-  }
-  cx_to(24);
-  int due = trl_model_restart_due(&x, &p);
-  check(!early && due && x == 24 && p == 2, "phase upset on (20, 3): the strobe of 24 trips on (24, 2)");
+  unsigned locked = 1;
+  trl_model_reg_read(-1, 0, A_FC_STATUS, &locked);
+  check(locked == 0 && !trl_model_restart_due(&x, &p), "phase jump on (20, 3): unlocked from there");
   cx = -1;
-  cx_to(8);
-  check(rd(8, 1, A_FC_PHASE_ERR_CNT) == 4 && rd(8, 2, A_WDOG_TRIP_CNT) == 1 &&
-            rd(8, 3, A_WDOG_LAST) == 4 && rd(8, 4, A_VOTER_MISMATCH_CNT) == 1 &&
-            rd(8, 5, A_ERR_CODE) == 0x02D40020u && rd(8, 6, A_FC_STATUS) == 1,
-        "phase upset: four strobes counted, phase watchdog, one voter mismatch, relocked");
+  cx_to(3);
+  check(((header_of(0, 0) >> 3) & 0x1FFu) == 0 && rd(3, 1, A_FC_STATUS) == 1,
+        "phase jump: relocked by the next strobe, BC(0) = 0");
+  /* a jump inside a clear's row crossing: the rows again in crossing 0 (review case R1) */
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  small_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  trl_model_bank_load(STAGING, image);
+  cx_to(0);
+  wr(3, 2, A_CTX_CMD, CMD(CLEAR, STAGING));
+  cx_to(4);
+  trl_model_phase_upset(4, 5, 8);  /* forward, past the rows due */
+  cx = -1;
+  check((rd(0, 4, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY &&
+            (rd(1, 0, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE &&
+            rd(1, 2, A_STAGE_WIN(179)) == 0 && care_of(1, 2, A_STAGE_WIN(179)) == ~0u,
+        "phase jump in a clear's rows: rows again in crossing 0, CLEAR_DONE from (1, 0)");
+  /* a jump to a value not the phase due only: the same phase is no jump */
+  cx_reset();
+  cx_to(5);
+  trl_model_phase_upset(5, 4, 4);
+  check(rd(6, 1, A_FC_STATUS) == 1 && rd(6, 2, A_WDOG_TRIP_CNT) == 0, "a write of the phase due: no jump");
 }
 
 int main(void) {
@@ -2394,6 +2525,8 @@ int main(void) {
   test_voter_count();
   test_offphase_break();
   test_offphase_trip();
+  test_offphase_noise();
+  test_phase_jump();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -8,7 +8,8 @@ import "DPI-C" function void trl_model_fc(
 );
 import "DPI-C" function void trl_model_fc_offphase(
   input int xing,
-  input int phase
+  input int phase,
+  input int code
 );
 import "DPI-C" function int trl_model_restart_due(
   output int xing,

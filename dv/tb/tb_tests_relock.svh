@@ -17,6 +17,18 @@ int upset_value = -1;  // +UPSET_VALUE=v (0..9, not q), else drawn
 int relock_first_checked = 0;
 longint relock_worst_cycles = 0;
 
+// A code of the table, drawn: off-phase strobes with one count in a run (Fast commands).
+function automatic int table_code();
+  int codes[5] = '{int'(FC_IDLE), int'(FC_BCR), int'(FC_RESYNC), int'(FC_TEST), int'(FC_LINK_RESET)};
+  return codes[lcg_range(rng, 0, 4)];
+endfunction
+
+// Off-phase strobe of crossing x on phase p with a code of the table.
+function automatic void offphase_at(input int x, input int p);
+  fc_off_sched[x] = p;
+  fc_off_code[x]  = table_code();
+endfunction
+
 // No register access, read compare or backdoor state in flight: the model's count restarts.
 task automatic relock_quiet_bus();
   /*verilator no_inline_task*/
@@ -94,17 +106,17 @@ task automatic relock_no_trip(input int p);
   x = xing + 2;
   for (int i = 0; i < 3; i++) begin
     fc_sched[x+i] = -1;
-    fc_off_sched[x+i] = p;
+    offphase_at(x + i, p);
   end
-  fc_off_sched[x+3] = p;  // after the phase-0 strobe of crossing x + 3
+  offphase_at(x + 3, p);  // after the phase-0 strobe of crossing x + 3
   for (int i = 4; i < 6; i++) begin
     fc_sched[x+i] = -1;
-    fc_off_sched[x+i] = p;
+    offphase_at(x + i, p);
   end
   x += 7;  // crossing x + 6 strobes on phase 0: the alternating run starts fresh
   for (int i = 0; i < 8; i++) begin
     fc_sched[x+i] = -1;
-    fc_off_sched[x+i] = (i % 2 == 0) ? p : q;
+    offphase_at(x + i, (i % 2 == 0) ? p : q);
   end
   run_to(x + 10, 0);
   reg_read(REG_FC_STATUS, v);
@@ -134,7 +146,7 @@ task automatic relock_shift(input int n, input int p);
   gaps = 0;
   for (int i = 0; i < 4; i++) begin
     fc_sched[x] = -1;
-    fc_off_sched[x] = p;
+    offphase_at(x, p);
     x++;
     if (n % 2 == 1 && i < 3 && lcg_range(rng, 0, 1) == 0) begin
       fc_sched[x] = -1;  // a crossing with no strobe at all: the run goes on

@@ -118,6 +118,8 @@ module tb_top;
   // ---------------------------------------------------------------- fast-command BFM
   int fc_sched[int];  // crossing -> code, -1 no strobe
   int fc_off_sched[int];  // crossing -> phase of an extra off-phase strobe
+  int fc_off_code[int];  // crossing -> code of that strobe, else a random byte
+  int fc_noise_sched[int];  // crossing -> phase of a strobe with a code outside the table
   real fc_p_none = 0.0;
   real fc_p_cmd = 0.0;
   real fc_p_invalid = 0.0;
@@ -125,6 +127,8 @@ module tb_top;
   real fc_p_link_reset = 0.15;  // share of LINK_RESET among random commands
   bit fc_no_bcr = 0;  // random commands without BCR, so BC follows ORBIT_LEN from each lock
   int fc_off_cur = -1;
+  int fc_off_code_cur = -1;
+  int fc_noise_cur = -1;
   bit fc_off_all = 0;  // strobe on every phase 1..9 (counter saturation)
   int n_fc_invalid = 0;
   int fc_class_at[int];  // crossing -> class of its command (cover), 0 none or IDLE
@@ -673,6 +677,12 @@ module tb_top;
     trl_model_input(xing, m, codes, int'(mask));
   endfunction
 
+  function automatic int noise_code();
+    int code;
+    do code = lcg_range(rng, 0, 255); while (fc_code_valid(code));
+    return code;
+  endfunction
+
   function automatic int random_fc_code();
     real r;
     int  pick;
@@ -709,10 +719,20 @@ module tb_top;
       if (!fc_code_valid(code)) n_fc_invalid++;
     end
     fc_off_cur = -1;
+    fc_off_code_cur = -1;
+    fc_noise_cur = -1;
     if (fc_off_sched.exists(xing)) begin
       fc_off_cur = fc_off_sched[xing];
       fc_off_sched.delete(xing);
     end else if (lcg_real(rng) < fc_p_offphase) fc_off_cur = lcg_range(rng, 1, 9);
+    if (fc_off_code.exists(xing)) begin
+      fc_off_code_cur = fc_off_code[xing];
+      fc_off_code.delete(xing);
+    end
+    if (fc_noise_sched.exists(xing)) begin
+      fc_noise_cur = fc_noise_sched[xing];
+      fc_noise_sched.delete(xing);
+    end
     for (int m = 0; m < NUM_MODULES; m++) gen_arrival(m);
   endfunction
 
@@ -768,10 +788,12 @@ module tb_top;
       end
     end
     if (phase != 0) begin
-      fc_strobe = (phase == fc_off_cur) || fc_off_all;
+      fc_strobe = (phase == fc_off_cur) || (phase == fc_noise_cur) || fc_off_all;
       fc_code   = 8'(lcg_next(rng));
+      if (phase == fc_off_cur && fc_off_code_cur >= 0) fc_code = 8'(fc_off_code_cur);
+      else if (phase == fc_noise_cur && phase != fc_off_cur) fc_code = 8'(noise_code());
       if (fc_strobe) begin
-        trl_model_fc_offphase(xing, phase);
+        trl_model_fc_offphase(xing, phase, int'(fc_code));
         n_fc_offphase++;
         relock_check();
       end
