@@ -1,7 +1,6 @@
-// Fast-command decoder and timing: input register, phase lock, phase and crossing counters,
-// bunch counter, training window, the per-crossing event of aligned crossing k (computed in
-// crossing k+1), the watchdogs of the training window and the phase counter, and the phase
-// restart after four off-phase strobes in a row on one phase.
+// Fast-command decoder and timing: input register, phase lock, phase and crossing counters, BC,
+// training window, the event of aligned crossing k (computed in crossing k+1), the training and
+// phase watchdogs, and the phase restart on a forced value, a phase jump or an off-phase run.
 module trl_fc
   import trl_pkg::*;
 (
@@ -42,7 +41,7 @@ module trl_fc
   fc_in_t fc_in_q;  // port values of the previous cycle
   logic   mm_in;
 
-  // Run of off-phase strobes on one phase, no other strobe between them.
+  // Run of off-phase strobes on one phase, no other strobe of a known code between them.
   typedef struct packed {
     logic [RUN_BITS-1:0]   len;
     logic [PHASE_BITS-1:0] phase;
@@ -51,13 +50,17 @@ module trl_fc
   run_t run_d;
   run_t run_q;
   logic run_en;
-  logic offphase_now;
+  logic offphase_now;  // off-phase strobe of any code (FC_PHASE_ERR_CNT)
+  logic run_count;  // off-phase strobe with a code of the table
   logic run_same;
   logic relock_now;
   logic strobe_phase0;  // registered strobe was on phase 0, or the locking one
 
   logic locked_q;
-  logic [PHASE_BITS-1:0] phase_q;
+  logic [PHASE_BITS-1:0] phase_voted;  // u_phase
+  logic [PHASE_BITS-1:0] phase_due;  // u_phase_due, the shadow
+  logic phase_jump;
+  logic [PHASE_BITS-1:0] phase_q;  // as every unit sees it: 15 on a forced value
   logic [SLOT_BITS-1:0] slot_q;
   fc_cmd_t cmd_q;
   xing_meta_t evt_q;
@@ -83,6 +86,7 @@ module trl_fc
 
   logic mm_locked;
   logic mm_phase;
+  logic mm_phase_due;
   logic mm_slot;
   logic mm_cmd;
   logic mm_evt;
@@ -108,18 +112,25 @@ module trl_fc
   );
 
   // ---------------------------------------------------------------- phase lock and counters
-  // Phase watchdog: only a forced voted value (two copies) or a relock (15) can leave 0..9. It
-  // drops the lock, so the next strobe restarts the crossing count on the sender's phase.
-  assign phase_trip = phase_q > LAST_PHASE;
+  // Phase watchdog: a voted phase outside 0..9 (two copies forced, or the run's 15) or other than
+  // the shadow's (two copies of either upset or forced: a jump) is a forced value. The units see
+  // 15 on it, so none acts on a phase other than the one due, and the lock drops: the next strobe
+  // restarts the crossing count on the sender's phase.
+  assign phase_jump = phase_voted != phase_due;
+  assign phase_trip = phase_jump || (phase_voted > LAST_PHASE);
+  // 15 is all ones, so the select is an OR per bit: with the compare, the only logic between the
+  // voters and the units.
+  assign phase_q    = phase_trip ? RESTART_PHASE : phase_voted;
   assign phase_wrap = phase_q == LAST_PHASE;
   // The locking cycle is phase 0 of crossing 0: the units see the lock from its phase 1. The
   // cycle of a trip unlocks for at least one cycle, so a strobe on it is ignored.
   assign locked_d   = !phase_trip && (locked_q || fc_strobe_i);
+  // The strobe enters only the unlocked leg, last: a short port-to-flop path.
   always_comb begin
-    if (!locked_d) begin
+    if (phase_trip) begin
       phase_d = '0;
     end else if (!locked_q) begin
-      phase_d = PHASE_BITS'(1);  // the strobe now is phase 0
+      phase_d = PHASE_BITS'(fc_strobe_i);  // a strobe now is phase 0
     end else if (relock_now) begin
       phase_d = RESTART_PHASE;  // shows on the second cycle after the fourth strobe's port cycle
     end else if (phase_wrap) begin
@@ -149,8 +160,20 @@ module trl_fc
       .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
       .d_i       (phase_d),
-      .q_o       (phase_q),
+      .q_o       (phase_voted),
       .mismatch_o(mm_phase)
+  );
+
+  // Same next value: two copies of either register upset to another value show as a jump.
+  trl_tmr_reg #(
+      .WIDTH(PHASE_BITS)
+  ) u_phase_due (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (phase_d),
+      .q_o       (phase_due),
+      .mismatch_o(mm_phase_due)
   );
 
   trl_tmr_reg #(
@@ -165,16 +188,18 @@ module trl_fc
   );
 
   // ---------------------------------------------------------------- off-phase run
-  // Decoded from the input register, so the run logic stays off the port-to-phase path. A
-  // strobe on phase 0 or on another phase ends the run; the trip and the unlock clear it.
+  // Decoded from the input register, so the run logic and the code test stay off the port-to-
+  // phase path. Only strobes with a code of the table count: noise neither extends nor ends a
+  // run. One on phase 0 ends it, one on another phase starts a new one; trip and unlock clear it.
   assign offphase_now = fc_in_q.strobe && locked_q && !strobe_phase0;
+  assign run_count    = offphase_now && code_known;
   assign run_same     = (run_q.len != '0) && (run_q.phase == fc_in_q.phase);
-  assign relock_now   = offphase_now && run_same && (run_q.len >= RUN_FULL - RUN_BITS'(1));
-  assign run_en       = !locked_q || phase_trip || fc_in_q.strobe;
+  assign relock_now   = run_count && run_same && (run_q.len >= RUN_FULL - RUN_BITS'(1));
+  assign run_en       = !locked_q || phase_trip || (fc_in_q.strobe && code_known);
 
   always_comb begin
     run_d = '0;
-    if (offphase_now && !phase_trip) begin
+    if (run_count && !phase_trip) begin
       run_d.phase = fc_in_q.phase;
       run_d.len   = run_same ? run_q.len + RUN_BITS'(1) : RUN_BITS'(1);
       if (relock_now) run_d.len = RUN_FULL;  // held at 4 if a forced phase overrides the 15
@@ -306,7 +331,8 @@ module trl_fc
   );
 
   // ---------------------------------------------------------------- outputs
-  // All from flops: locked is high from (0, 1), so no unit sees the locking cycle as locked.
+  // All from flops (phase through the jump compare): locked is high from (0, 1), so no unit sees
+  // the locking cycle as locked.
   assign timing.locked       = locked_q;
   assign timing.phase        = phase_q;
   assign timing.xing_start   = locked_q && (phase_q == '0);
@@ -361,8 +387,8 @@ module trl_fc
       health.fc_code_err <= decode_now && !code_known;
       // Off-phase by the port cycle's phase, not the phase shown now (which may be forced).
       health.fc_phase_err <= offphase_now;
-      health.mismatch_fc  <= mm_in || mm_locked || mm_phase || mm_slot || mm_cmd || mm_evt
-          || mm_train || mm_train_wdog || mm_trip || mm_run;
+      health.mismatch_fc  <= mm_in || mm_locked || mm_phase || mm_phase_due || mm_slot || mm_cmd
+          || mm_evt || mm_train || mm_train_wdog || mm_trip || mm_run;
     end
   end
 

@@ -1,14 +1,19 @@
-// Assertions of trl_fc, bound to it: phase counter and lock, BC zero flag, training watchdog, and
-// the restart after four off-phase strobes on one phase (against a run kept here from the ports).
+// Assertions of trl_fc, bound to it: phase counter, jump and lock, BC zero flag, training watchdog,
+// and the restart after four off-phase strobes of known code on one phase (run kept from the ports).
 module trl_fc_sva
   import trl_pkg::*;
 (
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic                      fc_strobe_i,
+    input logic [               7:0] fc_code_i,
     input logic                      locked_i,       // u_locked
-    input logic [    PHASE_BITS-1:0] phase_i,        // u_phase
-    input logic [    PHASE_BITS-1:0] phase_d_i,      // u_phase next value
+    input logic [    PHASE_BITS-1:0] phase_i,        // as the units see it (timing.phase)
+    input logic [    PHASE_BITS-1:0] phase_voted_i,  // u_phase
+    input logic [    PHASE_BITS-1:0] phase_due_i,    // u_phase_due
+    input logic                      due_mismatch_i, // u_phase_due copies disagree
+    input logic                      mismatch_fc_i,  // registered voter-mismatch flag
+    input logic [    PHASE_BITS-1:0] phase_d_i,      // next value of both
     input logic [               2:0] run_len_i,      // u_run
     input logic                      phase_trip_i,
     input logic                      wdog_trip_i,
@@ -26,21 +31,30 @@ module trl_fc_sva
   localparam logic [PHASE_BITS-1:0] RESTART_PHASE = PHASE_BITS'(15);
   localparam logic [2:0] RUN_FULL = 3'(PHASE_RELOCK_RUN);
 
-  // Off-phase run by the port cycle's phase: a strobe on phase 0 (or the locking one) ends it, one
-  // on another phase starts a new one; cleared while unlocked or on a phase outside 0..9.
+  // Off-phase run by the port cycle's phase, strobes with a code of the table only (noise neither
+  // counts nor ends it): one on phase 0 (or the locking one) ends it, one on another phase starts
+  // a new one; cleared while unlocked or on a phase outside 0..9.
   logic [2:0] run_len_q;
   logic [PHASE_BITS-1:0] run_phase_q;
+  logic code_known;
+  logic noise_strobe;
   logic offphase_strobe;
   logic fourth_strobe;
-  logic [PHASE_BITS-1:0] phase_loaded_q;  // the value u_phase loaded
-  logic phase_forced;  // the voted phase is not that value: copies written (Test access)
+  logic [PHASE_BITS-1:0] phase_loaded_q;  // the value both registers loaded
+  logic phase_forced;  // the shown phase is not that value: copies written (Test access)
+  logic was_out_of_reset_q;
 
-  assign offphase_strobe = fc_strobe_i && locked_i && (phase_i != '0) && (phase_i <= LAST_PHASE);
+  assign code_known = fc_code_i inside {FC_IDLE, FC_BCR, FC_RESYNC, FC_TEST, FC_LINK_RESET};
+  assign noise_strobe = fc_strobe_i && !code_known;
+  assign offphase_strobe = fc_strobe_i && code_known && locked_i && (phase_i != '0)
+      && (phase_i <= LAST_PHASE);
   assign fourth_strobe = offphase_strobe && (run_len_q >= RUN_FULL - 3'(1))
       && (run_phase_q == phase_i);
   assign phase_forced = phase_i != phase_loaded_q;
 
+  // Not reset: u_phase keeps its copies through a one-cycle upset of the single-copy reset.
   always_ff @(posedge clk_i) phase_loaded_q <= phase_d_i;
+  always_ff @(posedge clk_i) was_out_of_reset_q <= rst_ni;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !locked_i || (phase_i > LAST_PHASE)) begin
@@ -53,10 +67,28 @@ module trl_fc_sva
       end else if (run_len_q < RUN_FULL) begin
         run_len_q <= run_len_q + 3'(1);
       end
-    end else if (fc_strobe_i) begin
+    end else if (fc_strobe_i && code_known) begin
       run_len_q <= '0;
     end
   end
+
+  // Phase jump (Phase restart): a voted phase other than the voted shadow, or outside 0..9, shows
+  // as 15 with a trip; otherwise the voted phase shows.
+  a_jump_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (phase_voted_i != phase_due_i) || (phase_voted_i > LAST_PHASE) |-> phase_trip_i
+          && (phase_i == RESTART_PHASE));
+  a_voted_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (phase_voted_i == phase_due_i) && (phase_voted_i <= LAST_PHASE) |-> !phase_trip_i
+          && (phase_i == phase_voted_i));
+  // No unit sees a phase in 0..9 other than the one due (a two-copy write of one register).
+  a_phase_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      was_out_of_reset_q && (phase_i <= LAST_PHASE) |-> phase_i == phase_loaded_q);
+  // A two-copy write of the shadow is a voter mismatch as one of u_phase is.
+  a_due_mismatch_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_mismatch_i |=> mismatch_fc_i);
 
   // 15 shows on the second cycle after the fourth strobe's port cycle, and only then unless forced.
   a_relock_after_four :
@@ -72,7 +104,11 @@ module trl_fc_sva
   // Decoded a cycle after the port, so the run shows the clear two cycles after the strobe.
   a_run_clear_phase0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fc_strobe_i && (phase_i == '0) |-> ##2 run_len_i == '0);
+      fc_strobe_i && code_known && (phase_i == '0) |-> ##2 run_len_i == '0);
+  // Noise (a code outside the table) leaves the run as it is, unless a trip or unlock clears it.
+  a_run_noise_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      noise_strobe ##1 (locked_i && !phase_trip_i) |=> run_len_i == $past(run_len_i));
   a_run_clear_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !locked_i |=> run_len_i == '0);
   a_run_full_at_restart :
