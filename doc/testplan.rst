@@ -286,8 +286,9 @@ restart_miss     both   restart_ctx with one module's arrival missing beats in e
                         beat before the forced cycle is missing) and the model. In the list: small
                         seed 1, large seed 101; a known failure
 relock_offphase  both   under phase_restart's traffic, the sender's phase shifted six times: no
-                        phase-0 strobe and one on phase p in four crossings (p 8, 9, then drawn;
-                        on odd shifts empty crossings inside the run), relock on phase p of the
+                        phase-0 strobe and one on phase p with a drawn code of the table in four
+                        crossings (p 8, 9, then drawn; on odd shifts empty crossings inside the
+                        run), relock on phase p of the
                         next crossing with IDLE, BCR, RESYNC or TEST. Restart cycle from the
                         model (``trl_model_restart_due``): the fourth strobe's + 2, ``u_fc.u_phase``
                         voted 15 on it; outputs open there and 3 after, then 0 until crossing 6,
@@ -298,20 +299,44 @@ relock_offphase  both   under phase_restart's traffic, the sender's phase shifte
                         restart: three on p, a phase-0 strobe, three on p; p and another phase
                         alternating over 8 crossings (FC_STATUS 1, WDOG_TRIP_CNT unchanged).
                         ``+SHIFTS=n``. In the list: small seed 1, large seed 101
-relock_upset     both   six two-copy upsets of ``u_fc.u_phase`` (pair of copies drawn) to v in 0..9
-                        on (u, q), q drawn from 1..9, v from the other nine, a strobe every
-                        crossing, no register access or context operation in flight: restart
-                        (``u_fc.u_phase`` 15) on (u + 4, 2), relock by the strobe of u + 5 with
-                        RESYNC; frames from u + 11 (crossing 6 of the new lock) against the model.
-                        From u - 9 zero arrivals, IDLE commands and valid zero beats on phases
-                        8, 9, so the frames the upset spoils carry no latent (CTX_POSITIVE) and D
-                        holds; the relock's RESYNC fixes s. No upset on phase 0 (its own strobe
-                        is then off phase: relock in u + 4). Outputs open and the assertions off from the upset
-                        to the relock; the model told (``trl_model_phase_upset``) and counts the
-                        strobes off phase. After each the registers of relock_offphase; the
-                        FRAME_ERR_CNT and TRAIN_DROP_CNT the specification leaves open read
-                        unchecked and cleared. ``+UPSETS=n``, ``+UPSET_PHASE=q``, ``+UPSET_VALUE=v``.
-                        In the list: small seeds 1, 2, large seed 101
+relock_upset     both   under phase_restart's traffic, six phase jumps: two copies (pair drawn) of
+                        ``u_fc.u_phase`` (jumps 0, 2, 4) or ``u_fc.u_phase_due`` (1, 3, 5) written
+                        on (u, q) to v in 0..9, q 0 for the first then drawn, v from the other
+                        nine; the model told (``trl_model_phase_upset``, a forced value). The
+                        restart on that cycle with no off-phase strobe waited for, relock 1..36
+                        cycles later with IDLE, BCR, RESYNC or TEST; outputs open on the jump's
+                        cycle and 3 after, then 0 until crossing 6, from there every frame against
+                        the model; bound checkers paused as for phase_restart. After each
+                        WDOG_LAST 4, WDOG_TRIP_CNT n, FC_STATUS 1, FC_PHASE_ERR_CNT as driven (0),
+                        ERR_STATUS WDOG and VOTER against the specification, those and
+                        VOTER_MISMATCH_CNT, ERR_CODE against the model. ``+UPSETS=n``,
+                        ``+UPSET_PHASE=q``, ``+UPSET_VALUE=v``. In the list: small seeds 1, 2, large
+                        seed 101
+relock_jump      both   design review case R1: restart_ctx's set-up with each cut a phase jump
+                        inside the work, on a drawn cycle of a check pass's rows (the second with a
+                        wrong STAGE_CRC), a COPY's row writes, RETURN's zeroing rows, a module
+                        clear's rows; twice each (``+ROUNDS=n``), each kind once forward past the
+                        phase due and once backward (value drawn), once into ``u_fc.u_phase`` and
+                        once into ``u_fc.u_phase_due``. After each relock the work
+                        redone as the cut-work table gives: CTX_STATUS read in crossing 0 shows
+                        CLEAR_BUSY (a clear: CLEAR_DONE 0), the commit ends COMMITTED with all 180
+                        words of the target equal to the staging image and staging zero, or
+                        LOADING with CHECK_CRC and the target kept, the cleared bank all zero with
+                        CLEAR_DONE; every read and every frame from crossing 6 of each new lock
+                        against the model. In the list: small seeds 1..3, large seed 101
+relock_noise     both   design review cases R3, R4: a sender that strobes only for commands (BCR on
+                        every boundary of ORBIT_LEN 24, one crossing in ten another command) and
+                        noise strobes of codes outside the table in step with the crossing on one
+                        drawn phase 4, 9 and 40 in a row, on phase 0 4 in a row, then on two
+                        phases (one every crossing, the other one in three): no restart, FC_STATUS
+                        1, WDOG_TRIP_CNT unchanged, FC_PHASE_ERR_CNT and FC_CODE_ERR_CNT equal to
+                        the strobes driven and the model. Then four sender moves to a drawn phase p
+                        (codes of the table, on odd moves gap crossings inside the run) with noise
+                        (phase 0, another phase, p in the gaps) in one crossing of 3, 2, 1, 1:
+                        restart on the fourth strobe of the table + 2 (``u_fc.u_phase`` 15 there),
+                        relock by the sender's next strobe, frames from crossing 6 of the new lock;
+                        then 20 more noise strobes on one phase without a restart; WDOG_TRIP_CNT 4
+                        at the end. In the list: small seeds 1..3, large seed 101
 random_wide      both   random with the WIDE context in every bank; figure: share of latents >= 32
                         and the histogram in quarters of 0..63 (every latent of the packets sent,
                         from the model); fails if none reaches 48..63
@@ -634,7 +659,8 @@ fairness                                               scheduled commands and wi
 accuracy                                   backdoor    bulk calibration (48 CAL words a module)
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
-relock_offphase, relock_upset                          and timed to the cut work
+relock_offphase, relock_upset,                         and timed to the cut work
+relock_jump, relock_noise
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

@@ -57,8 +57,6 @@ task automatic bring_up(input bit garbage = 0);
   n_fc_offphase = 0;
   relock_allowed = 0;
   relock_trip_xing = -1;
-  in_idle_zero = 0;
-  out_open_to_lock = 0;
   n_train_seen  = 0;
   repeat (lcg_range(rng, 4, 9)) tick();
   if (garbage) ctx_garbage();

@@ -19,9 +19,21 @@ function automatic void phase_force(input int value);
   dut.u_fc.u_phase.copy_q[1] <= PHASE_BITS'(value);
 endfunction
 
-// One restart: forced value v on (k, p), unlocked for a few cycles, relock with code.
+// Phase jump on the cycle just driven: two drawn copies of u_phase (jump_reg 0) or of its shadow
+// u_phase_due (1) written to value, the third kept.
+function automatic void phase_jump(input int jump_reg, input int value, input int kept);
+  for (int i = 0; i < 3; i++) begin
+    if (i == kept) continue;
+    if (jump_reg == 0) dut.u_fc.u_phase.copy_q[i] <= PHASE_BITS'(value);
+    else dut.u_fc.u_phase_due.copy_q[i] <= PHASE_BITS'(value);
+  end
+endfunction
+
+// One restart: forced value v on (k, p) (a value outside 0..9 in u_phase, or with jump_reg 0 or
+// 1 a jump to v in u_phase or u_phase_due), unlocked for a few cycles, relock with code.
 task automatic phase_restart_once(input int n, input int k, input int p, input int v,
-                                  input int gap, input int code, output longint forced_cycle);
+                                  input int gap, input int code, output longint forced_cycle,
+                                  input int jump_reg = -1);
   /*verilator no_inline_task*/
   // reads compared and no backdoor state due: the model's crossing count restarts at the force
   while (!bus_free() || reg_q.size() != 0 || sched_quar.size() != 0 || read_cmp_q.size() != 0)
@@ -31,8 +43,13 @@ task automatic phase_restart_once(input int n, input int k, input int p, input i
     fail($sformatf("phase_restart %0d: force due on (%0d, %0d) placed on (%0d, %0d)", n, k, p, xing, phase));
   out_open = PHASE_OPEN_CYCLES;  // from the monitor call of (k, p) on
   tick();  // (k, p) driven
-  phase_force(v);
-  trl_model_phase_restart(k, p);
+  if (jump_reg < 0) begin
+    phase_force(v);
+    trl_model_phase_restart(k, p);
+  end else begin
+    phase_jump(jump_reg, v, lcg_range(rng, 0, 2));
+    trl_model_phase_upset(k, p, v);
+  end
   forced_cycle = cycle - 1;
   locked = 0;  // unlocked from the next cycle: inputs ignored, outputs 0 after the open cycles
   phase_unlocked = 1;
@@ -40,8 +57,8 @@ task automatic phase_restart_once(input int n, input int k, input int p, input i
   repeat (gap) tick();
   lock(code);
   phase_unlocked = 0;
-  $display("INFO phase_restart %0d: phase forced to %0d on (%0d, %0d), relocked %0d cycles later with code %02h",
-           n, v, k, p, gap + 1, code);
+  $display("INFO %s %0d: %s forced to %0d on (%0d, %0d), relocked %0d cycles later with code %02h",
+           test_name, n, pick(jump_reg == 1, "u_phase_due", "u_phase"), v, k, p, gap + 1, code);
 endtask
 
 task automatic test_phase_restart();
@@ -153,6 +170,10 @@ localparam int CUT_CLEAR_ROWS = 5;
 int cut_rounds = 2;  // +ROUNDS=n: the six kinds n times
 bit cut_miss = 0;  // restart_miss: missing beats in the cut crossing
 int cut_miss_expected[NUM_MODULES];  // FRAME_ERR_CNT by the specification
+bit cut_jump = 0;  // relock_jump: each cut is a phase jump inside 0..9, not a value 10..15
+int cut_checks = 0;  // relock_jump: check passes cut, every second with a wrong STAGE_CRC
+int cut_jumps_forward = 0;
+int cut_jumps_due = 0;  // of them into u_phase_due
 
 function automatic string cut_name(input int kind);
   case (kind)
@@ -169,6 +190,24 @@ endfunction
 function automatic int cut_cycle(input int lo, input int hi);
   return lcg_range(rng, lo, hi);
 endfunction
+
+// Jump n on (k, p) to a drawn value past the phase due (forward) or before it, in u_phase or
+// u_phase_due: over restart_ctx's order of kinds, each kind gets both directions and both
+// registers in two rounds. Relock by a drawn code after a drawn gap.
+task automatic cut_jump_restart(input int n, input int k, input int p, output longint forced_cycle);
+  /*verilator no_inline_task*/
+  int codes[4] = '{int'(FC_IDLE), int'(FC_BCR), int'(FC_RESYNC), int'(FC_TEST)};
+  bit forward;
+  int v;
+  int jump_reg;
+  forward = (p == 0) || (p != int'(CYCLES_PER_XING) - 1 && (n + n / 4) % 2 == 0);
+  v = forward ? lcg_range(rng, p + 1, int'(CYCLES_PER_XING) - 1) : lcg_range(rng, 0, p - 1);
+  jump_reg = (n / 4 + n / 2) % 2;
+  cut_jumps_forward += int'(forward);
+  cut_jumps_due += jump_reg;
+  phase_restart_once(n, k, p, v, lcg_range(rng, 0, 35), codes[lcg_range(rng, 0, 3)], forced_cycle,
+                     jump_reg);
+endtask
 
 // Restart n forced on cycle c; with cut_miss, module mm's arrival of that crossing misses beats
 // (drawn, at least one) when the forced phase is not 0. Returns right after the relock.
@@ -198,10 +237,25 @@ task automatic cut_restart(input int n, input int c, output int mm);
     $display("INFO %s %0d: module %0d beats %b in the cut crossing", test_name, n, mm,
              cur_valid[mm]);
   end
-  phase_restart_once(n, k, p, 10 + lcg_range(rng, 0, 5), lcg_range(rng, 0, 35),
-                     codes[lcg_range(rng, 0, 3)], forced_cycle);
+  if (cut_jump) cut_jump_restart(n, k, p, forced_cycle);
+  else
+    phase_restart_once(n, k, p, 10 + lcg_range(rng, 0, 5), lcg_range(rng, 0, 35),
+                       codes[lcg_range(rng, 0, 3)], forced_cycle);
   orb_b0 = 0;  // BC(0) = 0 at the new lock (BCR_VALUE 0), no BCR after it
   orb_len = CUT_ORBIT;
+endtask
+
+// A clear cut in its rows writes them again in crossing 0 of the new lock: CTX_STATUS read there
+// shows CLEAR_BUSY (and CLEAR_DONE 0 for a CLEAR), never done before its last row.
+task automatic cut_clear_busy(input int n, input bit is_clear);
+  /*verilator no_inline_task*/
+  reg_op r;
+  r = reg_at(0, lcg_range(rng, 2, 8), 0, REG_CTX_STATUS, 0, 0);
+  reg_wait_done(r);
+  if (r.req_xing == 0 && r.req_phase <= 8 &&
+      (!r.rsp_rdata[CTXS_CLEAR_BUSY] || (is_clear && r.rsp_rdata[CTXS_CLEAR_DONE])))
+    fail($sformatf("%s %0d: CTX_STATUS %08h on (0, %0d), the rows redone in crossing 0 not done",
+                   test_name, n, r.rsp_rdata, r.req_phase));
 endtask
 
 // CTX_STATUS and a drawn word of bank b, read on a drawn phase of crossings 1..last of the new
@@ -246,25 +300,56 @@ task automatic cut_commit(input int n, input int kind, input int m);
   int unsigned v;
   int k;
   int j;
+  int unsigned old_img[CTX_IMAGE_WORDS];
   int c;
   int mm;
+  bit bad_crc;
   for (int w = 0; w < CTX_IMAGE_WORDS; w++) zero[w] = 0;
+  for (int w = 0; w < CTX_IMAGE_WORDS; w++) old_img[w] = bank_img[m][w];
+  bad_crc = 0;
+  if (cut_jump && kind == CUT_CHECKING) begin
+    bad_crc = cut_checks % 2 == 1;
+    cut_checks++;
+  end
   make_image(32'h3800 + n, -1, img);
   stage_open(m);
   stage_fill(img, 0);
+  if (bad_crc) reg_write(REG_STAGE_CRC, trl_model_image_crc(img) ^ 32'h0000_0100, 0);
   commit_at(m, xing + 2, k, j);  // step k, ARMED at k + 2, SWAP at j
-  case (kind)
-    CUT_CHECKING: c = cut_cycle(10 * (k + 1), 10 * (k + 3));  // COMMIT's edge .. result's edge
-    CUT_SWAP: c = cut_cycle(10 * (j + 1) + 1, 10 * (j + 4));
-    CUT_COPY: c = cut_cycle(10 * (j + 4) + 1, 10 * (j + 6));
-    default:  // RETURN, half of them in the zeroing crossing j + 9
-      c = (lcg_range(rng, 0, 1) != 0) ? cut_cycle(10 * (j + 9), 10 * (j + 9) + 9) :
-          cut_cycle(10 * (j + 6) + 1, 10 * (j + 10));
-  endcase
+  if (cut_jump) begin
+    // inside the work: the pass's rows, the copy's row writes, RETURN's zeroing rows
+    case (kind)
+      CUT_CHECKING: c = cut_cycle(10 * (k + 1) + 2, 10 * (k + 2) + 1);
+      CUT_COPY: c = cut_cycle(10 * (j + 4) + 1, 10 * (j + 5) + 1);
+      default: c = cut_cycle(10 * (j + 9) + 1, 10 * (j + 9) + 9);
+    endcase
+  end else begin
+    case (kind)
+      CUT_CHECKING: c = cut_cycle(10 * (k + 1), 10 * (k + 3));  // COMMIT's edge .. result's edge
+      CUT_SWAP: c = cut_cycle(10 * (j + 1) + 1, 10 * (j + 4));
+      CUT_COPY: c = cut_cycle(10 * (j + 4) + 1, 10 * (j + 6));
+      default:  // RETURN, half of them in the zeroing crossing j + 9
+        c = (lcg_range(rng, 0, 1) != 0) ? cut_cycle(10 * (j + 9), 10 * (j + 9) + 9) :
+            cut_cycle(10 * (j + 6) + 1, 10 * (j + 10));
+    endcase
+  end
   $display("INFO %s %0d: commit to %0d (COMMIT step %0d, SWAP %0d) cut in %s on (%0d, %0d)",
            test_name, n, m, k, j, cut_name(kind), c / CYCLES_PER_XING, c % CYCLES_PER_XING);
   cut_restart(n, c, mm);
+  if (cut_jump && kind == CUT_RETURN) cut_clear_busy(n, 0);
   cut_watch(CUT_ORBIT, (kind == CUT_COPY) ? m : STAGING_BANK);
+  if (bad_crc) begin
+    // the pass again in crossing 0 finds the CRC wrong: LOADING with CHECK_CRC, bank m kept
+    poll_state(CS_LOADING, CUT_ORBIT, v);
+    if (result_of(v) != ERR_CHECK_CRC)
+      fail($sformatf("%s %0d: RESULT %02h after a failing check cut by a jump, expected CHECK_CRC",
+                     test_name, n, result_of(v)));
+    ctx_cmd(CTX_OP_ABORT, 0, 0);
+    poll_state(CS_IDLE, 4, v);
+    check_bank_reads(m, old_img, $sformatf("%s %0d bank kept", test_name, n));
+    cut_after(n, mm);
+    return;
+  end
   if (kind == CUT_CHECKING) begin
     // the check starts over at step 0: ARMED at step 2, SWAP at the first boundary >= 3
     commit_finish(m, 0, CUT_ORBIT, CTX_RESULT_COMMITTED, $sformatf("%s %0d", test_name, n));
@@ -303,6 +388,7 @@ task automatic cut_clear(input int n, input int kind, input int m);
            test_name, n, m, q, step_of(r), s, pick(kind == CUT_CLEAR_WAIT, "wait", "rows"),
            c / CYCLES_PER_XING, c % CYCLES_PER_XING);
   cut_restart(n, c, mm);
+  if (cut_jump && kind == CUT_CLEAR_ROWS) cut_clear_busy(n, 1);
   cut_watch(6, m);
   poll_clear_done(0, 10, v, n_busy);
   if (int'((v >> CTXS_CLEAR_BANK_LSB) & 15) != m)

@@ -86,7 +86,6 @@ module tb_top;
   int              max_mismatches = MAX_MISMATCHES;
   int              out_open = 0;  // monitor cycles whose outputs the spec leaves open (phase restart)
   bit              phase_unlocked = 0;  // unlocked by a phase restart: configuration kept
-  bit              out_open_to_lock = 0;  // outputs open until the next lock (phase upset)
   int              frame_open[int];  // aligned crossing -> 1 if training: frames the spec leaves open
 
   // Crossing counters of the cycle being driven; valid once locked.
@@ -140,7 +139,6 @@ module tb_top;
   int relock_last_xing = -1;  // the last trip's cycle, in the count it ended
   int relock_last_phase = 0;
   int n_relock_trips = 0;
-  bit in_idle_zero = 0;  // valid zero beats on phases 8, 9 (a phase upset samples them as beats)
 
   // ---------------------------------------------------------------- module state backdoor
   logic [NUM_MODULES-1:0] st_quar = '1;
@@ -622,7 +620,6 @@ module tb_top;
       out_open--;
       return;
     end
-    if (out_open_to_lock) return;
     if (!locked || xing < int'(LATENCY_XINGS)) begin
       if (lane_sof !== 1'b0 || lane_data !== '0) begin
         fail($sformatf(
@@ -778,9 +775,6 @@ module tb_top;
         in_valid[m] = 1'b1;
         for (int j = 0; j < int'(CODES_PER_BEAT); j++)
         in_data[m][CODE_BITS*j+:CODE_BITS] = 9'(cur_codes[m][CODES_PER_BEAT*phase+j]);
-      end else if (in_idle_zero && phase >= int'(NUM_BEATS)) begin
-        in_valid[m] = 1'b1;
-        in_data[m]  = '0;
       end else begin
         // ignored: phases 8 and 9, and beats with valid low
         in_valid[m] = (phase < int'(NUM_BEATS)) ? 1'b0 : (lcg_next(rng) % 2 == 1);
@@ -1221,7 +1215,6 @@ module tb_top;
       xing     = 0;
       phase    = 0;
       phase_unlocked = 0;
-      out_open_to_lock = 0;
     end
     if (u_i2c_ctrl.n_conds != i2c_conds_seen) begin
       i2c_conds_seen = u_i2c_ctrl.n_conds;
@@ -1359,7 +1352,9 @@ module tb_top;
 `ifndef TB_TOP_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
     else if (test_name == "restart_ctx" || test_name == "restart_miss") run_restart_ctx();  // in tb_tests_phase.svh
-    else if (test_name == "relock_offphase" || test_name == "relock_upset") run_relock_test(test_name);  // in tb_tests_relock.svh
+    else if (test_name == "relock_offphase" || test_name == "relock_upset" ||
+             test_name == "relock_jump" || test_name == "relock_noise")
+      run_relock_test(test_name);  // in tb_tests_relock.svh
 `endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
