@@ -86,7 +86,6 @@ module tb_top;
   int              max_mismatches = MAX_MISMATCHES;
   int              out_open = 0;  // monitor cycles whose outputs the spec leaves open (phase restart)
   bit              phase_unlocked = 0;  // unlocked by a phase restart: configuration kept
-  bit              out_open_to_lock = 0;  // outputs open until the next lock (phase upset)
   int              frame_open[int];  // aligned crossing -> 1 if training: frames the spec leaves open
 
   // Crossing counters of the cycle being driven; valid once locked.
@@ -118,6 +117,8 @@ module tb_top;
   // ---------------------------------------------------------------- fast-command BFM
   int fc_sched[int];  // crossing -> code, -1 no strobe
   int fc_off_sched[int];  // crossing -> phase of an extra off-phase strobe
+  int fc_off_code[int];  // crossing -> code of that strobe, else a random byte
+  int fc_noise_sched[int];  // crossing -> phase of a strobe with a code outside the table
   real fc_p_none = 0.0;
   real fc_p_cmd = 0.0;
   real fc_p_invalid = 0.0;
@@ -125,6 +126,8 @@ module tb_top;
   real fc_p_link_reset = 0.15;  // share of LINK_RESET among random commands
   bit fc_no_bcr = 0;  // random commands without BCR, so BC follows ORBIT_LEN from each lock
   int fc_off_cur = -1;
+  int fc_off_code_cur = -1;
+  int fc_noise_cur = -1;
   bit fc_off_all = 0;  // strobe on every phase 1..9 (counter saturation)
   int n_fc_invalid = 0;
   int fc_class_at[int];  // crossing -> class of its command (cover), 0 none or IDLE
@@ -136,7 +139,6 @@ module tb_top;
   int relock_last_xing = -1;  // the last trip's cycle, in the count it ended
   int relock_last_phase = 0;
   int n_relock_trips = 0;
-  bit in_idle_zero = 0;  // valid zero beats on phases 8, 9 (a phase upset samples them as beats)
 
   // ---------------------------------------------------------------- module state backdoor
   logic [NUM_MODULES-1:0] st_quar = '1;
@@ -618,7 +620,6 @@ module tb_top;
       out_open--;
       return;
     end
-    if (out_open_to_lock) return;
     if (!locked || xing < int'(LATENCY_XINGS)) begin
       if (lane_sof !== 1'b0 || lane_data !== '0) begin
         fail($sformatf(
@@ -673,6 +674,12 @@ module tb_top;
     trl_model_input(xing, m, codes, int'(mask));
   endfunction
 
+  function automatic int noise_code();
+    int code;
+    do code = lcg_range(rng, 0, 255); while (fc_code_valid(code));
+    return code;
+  endfunction
+
   function automatic int random_fc_code();
     real r;
     int  pick;
@@ -709,10 +716,20 @@ module tb_top;
       if (!fc_code_valid(code)) n_fc_invalid++;
     end
     fc_off_cur = -1;
+    fc_off_code_cur = -1;
+    fc_noise_cur = -1;
     if (fc_off_sched.exists(xing)) begin
       fc_off_cur = fc_off_sched[xing];
       fc_off_sched.delete(xing);
     end else if (lcg_real(rng) < fc_p_offphase) fc_off_cur = lcg_range(rng, 1, 9);
+    if (fc_off_code.exists(xing)) begin
+      fc_off_code_cur = fc_off_code[xing];
+      fc_off_code.delete(xing);
+    end
+    if (fc_noise_sched.exists(xing)) begin
+      fc_noise_cur = fc_noise_sched[xing];
+      fc_noise_sched.delete(xing);
+    end
     for (int m = 0; m < NUM_MODULES; m++) gen_arrival(m);
   endfunction
 
@@ -758,9 +775,6 @@ module tb_top;
         in_valid[m] = 1'b1;
         for (int j = 0; j < int'(CODES_PER_BEAT); j++)
         in_data[m][CODE_BITS*j+:CODE_BITS] = 9'(cur_codes[m][CODES_PER_BEAT*phase+j]);
-      end else if (in_idle_zero && phase >= int'(NUM_BEATS)) begin
-        in_valid[m] = 1'b1;
-        in_data[m]  = '0;
       end else begin
         // ignored: phases 8 and 9, and beats with valid low
         in_valid[m] = (phase < int'(NUM_BEATS)) ? 1'b0 : (lcg_next(rng) % 2 == 1);
@@ -768,10 +782,12 @@ module tb_top;
       end
     end
     if (phase != 0) begin
-      fc_strobe = (phase == fc_off_cur) || fc_off_all;
+      fc_strobe = (phase == fc_off_cur) || (phase == fc_noise_cur) || fc_off_all;
       fc_code   = 8'(lcg_next(rng));
+      if (phase == fc_off_cur && fc_off_code_cur >= 0) fc_code = 8'(fc_off_code_cur);
+      else if (phase == fc_noise_cur && phase != fc_off_cur) fc_code = 8'(noise_code());
       if (fc_strobe) begin
-        trl_model_fc_offphase(xing, phase);
+        trl_model_fc_offphase(xing, phase, int'(fc_code));
         n_fc_offphase++;
         relock_check();
       end
@@ -1199,7 +1215,6 @@ module tb_top;
       xing     = 0;
       phase    = 0;
       phase_unlocked = 0;
-      out_open_to_lock = 0;
     end
     if (u_i2c_ctrl.n_conds != i2c_conds_seen) begin
       i2c_conds_seen = u_i2c_ctrl.n_conds;
@@ -1337,7 +1352,9 @@ module tb_top;
 `ifndef TB_TOP_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
     else if (test_name == "restart_ctx" || test_name == "restart_miss") run_restart_ctx();  // in tb_tests_phase.svh
-    else if (test_name == "relock_offphase" || test_name == "relock_upset") run_relock_test(test_name);  // in tb_tests_relock.svh
+    else if (test_name == "relock_offphase" || test_name == "relock_upset" ||
+             test_name == "relock_jump" || test_name == "relock_noise")
+      run_relock_test(test_name);  // in tb_tests_relock.svh
 `endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
