@@ -252,32 +252,35 @@ reset.
        (phases 2..7 never come) and the FSM finishes at the boundary, CLEAR_DONE set, before
        the first off-phase strobe is seen: stale rows stay, with no error.
      - serious
-     - None yet (a second triplicated register of the expected phase, compared every cycle,
-       would restart on the jump cycle). Listed in the README; tests place the upset with no
-       clear, commit or write in flight.
-     - ``small/relock_upset``, ``large/relock_upset`` (outside the case)
+     - Fixed: a triplicated shadow of the phase (``u_fc.u_phase_due``); a voted phase other
+       than the shadow is a forced value, shown as 15, and the cut work is redone (Phase
+       restart). See the Phase-jump review.
+     - ``small/relock_jump``, ``large/relock_jump`` (clear, COPY and check pass cut by jumps
+       of either register)
    * - R2
      - A sender that strobes only for commands (BCR once per orbit) relocks on its fifth
        strobe after the upset, four orbits or more; one that sends none never relocks.
      - serious
-     - The bound is stated per strobe and for a sender that strobes every crossing (Phase
-       restart); no change to the rule. Listed in the README.
-     - ``small/relock_upset`` (a strobe every crossing)
+     - An upset now restarts at once and relocks on the next strobe; the sender is specified
+       to strobe every crossing (Fast commands), and a command-only sender is stated to get no
+       bound. Listed in the README.
+     - ``small/relock_upset``, ``large/relock_upset`` (a strobe every crossing)
    * - R3
      - Locked block, command-only sender, noise strobes in step with the crossing on one phase
        four times with no real strobe between: the block restarts, may relock on a noise strobe
        and then stays off the sender's phase while the noise breaks every later run.
      - serious
-     - None yet (count only strobes with a code of the table, relock on the run's phase).
-       Listed in the README. With a strobe every crossing a locked block cannot trip (its
-       phase-0 strobes break every run).
-     - ``small/relock_offphase`` (runs broken by a phase-0 strobe and by another phase do not
-       trip); the noise case is not run
+     - Fixed for noise with codes outside the table: runs count only strobes with a code of
+       the table, and only such a strobe locks (Fast commands; Phase-jump review J1). With a
+       strobe every crossing a locked block cannot trip (its phase-0 strobes end every run).
+     - ``small/relock_noise``, ``large/relock_noise``; ``small/relock_offphase``
    * - R4
      - Noise at one strobe in three crossings keeps any run from reaching four.
      - minor
-     - As R3.
-     - not run
+     - Fixed for noise with codes outside the table (neither counts nor ends a run); a noise
+       strobe that carries a code of the table still ends one.
+     - ``small/relock_noise``, ``large/relock_noise`` (a moved sender with noise between its
+       strobes)
    * - R5
      - After the relock BC restarts at 0 (unless the relocking strobe is a BCR), so the orbit
        boundary and an ARMED commit's swap follow the new count until the next BCR.
@@ -308,3 +311,80 @@ reset.
      - The upset crossing is x.
      - none (text)
 
+Phase-jump review
+=================
+
+A reading of the phase-jump restart and the code-filtered off-phase run (Timing; Fast commands;
+Watchdogs; Context store operations; Test access) by a reviewer outside the design, given the
+requirements and those sections only; cases worked by hand, nothing run by the reviewer. The
+rule under review: a voted phase other than its triplicated shadow, or outside 0..9, or the 15
+of four off-phase strobes is a forced value, shown as 15; off-phase runs count only strobes with
+a code of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - sev.
+     - fix
+     - test or run that covers it
+   * - J1
+     - Noise on sender phase 5 every crossing; after any unlock the next strobe is the noise,
+       so the block locks on it, the sender's strobes form a run of four, it restarts and locks
+       on the noise again, every four crossings: no frame is ever sent.
+     - serious
+     - Only a strobe with a code of the table locks, after reset and at every relock (Timing,
+       Phase and crossings).
+     - ``small/relock_noise``, ``large/relock_noise`` (noise before the lock and after
+       restarts)
+   * - J2
+     - Command-only sender (a BCR an orbit) and random-code noise on one phase every crossing:
+       table-coded noise (6 codes in 256) builds a run of four, the block relocks on the noise
+       and the sender's later strobes never complete a run.
+     - serious
+     - The sender is specified to strobe every crossing (Fast commands); then its phase-0
+       strobes end every noise run. A command-only sender is stated to get no guard. Listed in
+       the README.
+     - not run (outside the specified use)
+   * - J3
+     - After a jump, a command-only sender leaves the block unlocked until its next strobe (R2).
+     - serious
+     - As J2: bounded by the sender's next strobe, one crossing with a strobe every crossing. A
+       4-of-6 vote of counter and shadow would correct a two-copy upset without a restart; not
+       built. Listed in the README.
+     - ``small/relock_upset`` (a strobe every crossing)
+   * - J4
+     - A check pass cut on its last row: "counting only steps made" puts the result at step 0
+       of the new lock, before the redone pass reads row 9; the cut-work table says step 1.
+     - serious (text)
+     - The commit row of the cut-work table defers to the check-pass row (result at step 1).
+     - ``small/relock_jump``, ``large/relock_jump`` (check passes cut on several rows)
+   * - J5
+     - A commit ARMED across a restart swaps at the relock, whose BC(0) = 0 counts as an orbit
+       boundary, thousands of crossings before the sender's boundary.
+     - serious
+     - No crossing is an orbit boundary after a restart until the first BCR; an ARMED commit
+       swaps after it or its watchdog returns it to LOADING (Phase restart).
+     - ``small/relock_armed``, ``large/relock_armed``
+   * - J6
+     - A context write committed before a forced value whose step is cut: applied at step 0 of
+       the new lock or dropped is not stated; a write in crossing 0 could meet it at step 0.
+     - minor
+     - None yet; tests place no context write within a crossing of a forced value. Listed in
+       the README.
+     - not run
+   * - J7
+     - The scrub while unlocked (phase 0) is not stated: one row only would be visited.
+     - minor
+     - Stated as built: before the lock and while unlocked the rows are read in turn (Scrub and
+       upsets).
+     - ``small/relock_scrub``
+   * - J8
+     - "Loads the same next value" allows one next-value net for counter and shadow: a
+       transient there slips all six copies alike and no jump is seen.
+     - minor
+     - The shadow takes the phase due after its own voted value, its own next-value logic
+       (Phase restart).
+     - trl_fc's bound checker (``a_phase_due``); ``small/relock_upset`` (shadow jumps)
