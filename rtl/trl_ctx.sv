@@ -18,6 +18,7 @@ module trl_ctx
   localparam int unsigned CLEAR_STEPS = CTX_ROWS + STREAM_LAT;
   localparam int unsigned CLEAR_STEP_BITS = $clog2(CLEAR_STEPS + 1);
   localparam logic [PHASE_BITS-1:0] STAMP_PHASE = PHASE_BITS'(1);  // trl_in stamps frame state
+  localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(CTX_ROWS - 1);
   localparam int unsigned TARGET_FIELD_BITS = 4;
   localparam int unsigned CLEAR_BANK_FIELD_BITS = 4;
@@ -73,6 +74,7 @@ module trl_ctx
   typedef struct packed {
     logic                was_locked;
     logic [ROW_BITS-1:0] free_row;    // read row before the lock, so that every row is streamed
+    logic [ROW_BITS-1:0] row_copy;    // as every bank's read-row copy (u_rd_row) holds it
     logic [ROW_BITS-1:0] raw_row;     // row in the banks' read registers
     logic [ROW_BITS-1:0] dec_row;     // row in the decode registers, presented
   } rows_t;
@@ -81,22 +83,48 @@ module trl_ctx
   rows_t                rows_d;
   logic                 step;
   logic                 stamp;
-  logic  [ROW_BITS-1:0] rd_row;
+  logic  [ROW_BITS-1:0] free_row_next;
+  logic  [ROW_BITS-1:0] next_row;  // row read next cycle, decoded this cycle
+  logic                 first_lock;  // first locked cycle: reads the phase decode, not the copy
+  logic  [ROW_BITS-1:0] first_row;
+  logic  [ROW_BITS-1:0] rd_row;  // row read this cycle by every bank
 
-  assign step  = timing.xing_start && rows_q.was_locked;
+  assign step = timing.xing_start && rows_q.was_locked;
   assign stamp = timing.locked && (timing.phase == STAMP_PHASE);
 
-  // Row p is read at phase p once locked.
+  // ---------------------------------------------------------------- phase control
+  // Row p is read at phase p once locked. Each bank registers its own copy of the row, loaded
+  // with the next cycle's row, so the phase nets end in the copies and in no bank's row decoder.
+  // Where a copy differs from the decode of its own cycle's (lock, phase):
+  //   unlocked   it does not: the copy loads the next free row, the one the decode reads
+  //   (0, 1)     the unlocked cycle before cannot tell a strobe, so the first locked cycle reads
+  //              first_row, the decode (one 4-bit select per bank on first_lock)
+  //   forced F   the copy reads the row due, the decode row 0. Either is a whole-row read whose
+  //              tag follows it, so write-back, check, copy and window reads take it by its tag;
+  //              F makes no step and the frames reading its rows are dropped (Phase restart).
+  //              A jump shown as a value in 0..9 likewise reads the row due for that cycle.
+  //   F + 1      it does not: unlocked, the next free row
+  // Copies and tags load the same value every cycle: a write-back goes to the row its bank read.
+  assign free_row_next = (rows_q.free_row >= LAST_ROW) ? '0 : rows_q.free_row + ROW_BITS'(1);
+
   always_comb begin
-    if (!timing.locked) begin
-      rd_row = rows_q.free_row;
-    end else if (timing.phase < PHASE_BITS'(CTX_ROWS)) begin
-      rd_row = ROW_BITS'(timing.phase);
+    if (timing.locked && (timing.phase < LAST_PHASE)) begin
+      next_row = ROW_BITS'(timing.phase + PHASE_BITS'(1));
+    end else if (timing.locked && (timing.phase == LAST_PHASE)) begin
+      next_row = '0;
     end else begin
-      rd_row = '0;
+      next_row = free_row_next;  // unlocked next: also after a forced value
     end
+  end
+
+  assign first_lock = timing.locked && !rows_q.was_locked;
+  assign first_row  = (timing.phase < PHASE_BITS'(CTX_ROWS)) ? ROW_BITS'(timing.phase) : '0;
+  assign rd_row     = first_lock ? first_row : rows_q.row_copy;
+
+  always_comb begin
     rows_d.was_locked = timing.locked;
-    rows_d.free_row   = (rows_q.free_row >= LAST_ROW) ? '0 : rows_q.free_row + ROW_BITS'(1);
+    rows_d.free_row   = free_row_next;
+    rows_d.row_copy   = next_row;
     rows_d.raw_row    = rd_row;
     rows_d.dec_row    = rows_q.raw_row;
   end
@@ -189,16 +217,35 @@ module trl_ctx
   row_code_t [NUM_BANKS-1:0] wb_code;  // presented row of the previous cycle, re-encoded
   logic [NUM_BANKS-1:0] uncorr_new;
   logic [NUM_BANKS-1:0] scrub_mismatch;
+  logic [NUM_BANKS-1:0][ROW_BITS-1:0] bank_row;  // row read this cycle, per bank
+  logic [NUM_BANKS-1:0] row_mismatch;
 
   // Every bank, staging included, is read and decoded on every cycle: that is also the scrub read.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    // The bank's copy of the read row. Triplicated, as the scrub write-back and the copy write
+    // by the row tag: a copy upset would write one row's words into another, which persists.
+    logic [ROW_BITS-1:0] row_copy;
+
+    trl_tmr_reg #(
+        .WIDTH(ROW_BITS)
+    ) u_rd_row (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_tmr_ni),
+        .en_i      (1'b1),
+        .d_i       (next_row),
+        .q_o       (row_copy),
+        .mismatch_o(row_mismatch[b])
+    );
+
+    assign bank_row[b] = first_lock ? first_row : row_copy;
+
     trl_regarray #(
         .ROWS (CTX_ROWS),
         .WORDS(CTX_WORDS),
         .WIDTH(CODEWORD_BITS)
     ) u_bank (
         .clk_i    (clk_i),
-        .rd_row_i (rd_row),
+        .rd_row_i (bank_row[b]),
         .rd_data_o(raw_code[b]),
         .wr_en_i  (wr_en[b]),
         .wr_row_i (wr_row[b]),
@@ -221,7 +268,7 @@ module trl_ctx
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .rst_tmr_ni  (rst_tmr_ni),
-        .rd_row_i    (rd_row),
+        .rd_row_i    (bank_row[b]),
         .raw_row_i   (rows_q.raw_row),
         .dec_row_i   (rows_q.dec_row),
         .wr_en_i     (wr_en[b]),
@@ -390,11 +437,11 @@ module trl_ctx
   trl_tmr_reg #(
       .WIDTH(NUM_BANKS)
   ) u_xing_uncorr (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       ((timing.xing_start || !timing.locked) ? uncorr_now : (xing_uncorr_q | uncorr_now)),
-      .q_o       (xing_uncorr_q),
+      .clk_i(clk_i),
+      .rst_ni(rst_tmr_ni),
+      .en_i(1'b1),
+      .d_i((timing.xing_start || !timing.locked) ? uncorr_now : (xing_uncorr_q | uncorr_now)),
+      .q_o(xing_uncorr_q),
       .mismatch_o(mismatch[7])
   );
 
@@ -574,7 +621,7 @@ module trl_ctx
     end else begin
       health.ctx_corr     <= wb_grant & {NUM_BANKS{clear_done}};
       health.ctx_uncorr   <= uncorr_new & {NUM_BANKS{clear_done}};
-      health.mismatch_ctx <= (|mismatch) || (|scrub_mismatch);
+      health.mismatch_ctx <= (|mismatch) || (|scrub_mismatch) || (|row_mismatch);
     end
   end
 endmodule

@@ -220,7 +220,12 @@ bind trl_regarray trl_regarray_sva #(
 bind trl_ctx_scrub trl_ctx_scrub_sva u_scrub_sva (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
+    .rd_row_i (rd_row_i),
+    .raw_row_i(raw_row_i),
+    .dec_row_i(dec_row_i),
     .uncorr_i (uncorr_i),
+    .wb_req_i (wb_req_o),
+    .wb_row_i (wb_row_o),
     .wb_mask_i(wb_mask_o)
 );
 
