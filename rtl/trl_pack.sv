@@ -18,15 +18,62 @@ module trl_pack
            trl_health_if.pack                                health
 );
   localparam int unsigned PH_CAPTURE = 1;  // trl_desc_if.valid
+  localparam int unsigned PH_UPDATE = 6;  // trl_pack_alloc's D and s update
   localparam int unsigned OFFSET_BITS = $clog2(LINK_BITS + 1);
   localparam int unsigned BC_FIELD_BITS = 9;
+  localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
 
-  // one stage enable per phase; the schedule is fixed, validity travels with the data
+  // ---------------------------------------------------------------- phase control
+  // One stage enable per phase; the schedule is fixed, validity travels with the data. ph[k] is
+  // registered from the next cycle's (lock, phase), so the phase nets end in its flops and not
+  // in the stage enables. Triplicated: ph[PH_UPDATE] steers the triplicated D and s, where a
+  // missed or extra update would persist. Where ph differs from the decode of its own cycle:
+  //   unlocked   it does not: 0
+  //   (0, 1)     ph[1] is 0 (the unlocked cycle before cannot tell a strobe): the capture there
+  //              is of crossing -1, whose event is not valid, so the flags stay as the unlocked
+  //              cycles cleared them; valid 0, nothing is sent and D and s do not move
+  //   forced F   ph shows the phase due. The D and s update and the lane (send flags, lane_sof,
+  //              the training count) take ph_live, 0 on F as the decode was; the other stages
+  //              load registers of the cut crossing, which no valid frame reads before the new
+  //              lock's captures reload them in order. A jump shown as a value in 0..9 acts as
+  //              the phase due for that cycle: its crossing is cut by the restart
+  //   F + 1      it does not: 0
   logic [CYCLES_PER_XING-1:0] ph;
+  logic [CYCLES_PER_XING-1:0] ph_next;
+  logic [CYCLES_PER_XING-1:0] ph_live;  // ph on a phase in 0..9 only
+  logic [CYCLES_PER_XING-1:0] ph_alloc;
+  logic [     PHASE_BITS-1:0] next_phase;
+  logic                       next_locked;
+  logic                       phase_live;
+  logic                       ph_mismatch;
+
+  // A forced value (outside 0..9) drops the lock on the next cycle.
+  assign next_locked = timing.locked && (timing.phase <= LAST_PHASE);
+  assign next_phase  = (timing.phase == LAST_PHASE) ? '0 : timing.phase + PHASE_BITS'(1);
+
   always_comb begin
     for (int k = 0; k < CYCLES_PER_XING; k++) begin
-      ph[k] = timing.locked && timing.phase == PHASE_BITS'(k);
+      ph_next[k] = next_locked && (next_phase == PHASE_BITS'(k));
     end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH(CYCLES_PER_XING)
+  ) u_ph (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (ph_next),
+      .q_o       (ph),
+      .mismatch_o(ph_mismatch)
+  );
+
+  assign phase_live = timing.phase <= LAST_PHASE;
+  assign ph_live    = ph & {CYCLES_PER_XING{phase_live}};
+
+  always_comb begin
+    ph_alloc            = ph;
+    ph_alloc[PH_UPDATE] = ph_live[PH_UPDATE];
   end
 
   // ---------------------------------------------------------------- capture, held one crossing
@@ -79,7 +126,7 @@ module trl_pack
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rst_tmr_ni  (rst_tmr_ni),
-      .ph_i        (ph),
+      .ph_i        (ph_alloc),
       .desc_i      (desc.desc),
       .valid_i     (cap_flags_q.valid),
       .resync_i    (cap_flags_q.resync),
@@ -111,7 +158,7 @@ module trl_pack
   trl_pack_lane u_lane (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .ph_i         (ph),
+      .ph_i         (ph_live),
       .phase_i      (timing.phase),
       .frame_valid_i(cap_flags_q.valid),
       .frame_train_i(cap_flags_q.train),
@@ -123,7 +170,7 @@ module trl_pack
       .train_drop_o (health.train_drop)
   );
 
-  assign health.mismatch_pack = alloc_mismatch || cap_mismatch;
+  assign health.mismatch_pack = alloc_mismatch || cap_mismatch || ph_mismatch;
 
   // the packer needs no TEST flag, CTRL bit or BC[11:9]
   /* verilator lint_off UNUSEDSIGNAL */

@@ -7,8 +7,8 @@ module trl_pack_lane
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [CYCLES_PER_XING-1:0] ph_i,  // ph_i[k]: locked and phase k
-    input logic [PHASE_BITS-1:0] phase_i,
+    input logic [CYCLES_PER_XING-1:0] ph_i,  // ph_i[k]: locked and phase k, 0 on a forced phase
+    input logic [PHASE_BITS-1:0] phase_i,  // for the word locate copies only
     input logic frame_valid_i,  // captured on phase 1
     input logic frame_train_i,
     input logic [NUM_MODULES-1:0][OFFSET_BITS-1:0] offset_i,  // phase 8 .. next 7
@@ -29,18 +29,35 @@ module trl_pack_lane
   // Word w covers frame bits 16w .. 16w+15. Packet A holds bit 16w (d = 16w - offset_A); packet B
   // starts inside the word (e = offset_B - 16w, 1..15). Every packet is at least 16 bits, so a
   // word touches at most these two.
-  logic [PHASE_BITS-1:0]                  locate_phase;
-  logic [ NUM_LANES-1:0][NUM_MODULES-1:0] sel_a_d;
-  logic [ NUM_LANES-1:0][NUM_MODULES-1:0] sel_b_d;
-  logic [ NUM_LANES-1:0][ DEPTH_BITS-1:0] cut_a_d;  // MAX_PKT_BITS - d
-  logic [ NUM_LANES-1:0][ WORD_SHIFT-1:0] lead_b_d;
-  logic [ NUM_LANES-1:0][NUM_MODULES-1:0] sel_a_q;
-  logic [ NUM_LANES-1:0][NUM_MODULES-1:0] sel_b_q;
-  logic [ NUM_LANES-1:0][ DEPTH_BITS-1:0] cut_a_q;
-  logic [ NUM_LANES-1:0][ WORD_SHIFT-1:0] lead_b_q;
+  //
+  // Each lane registers its own word index, loaded with the next cycle's, so the phase nets end in
+  // these flops and not in the lanes' offset compares. Single copies (datapath): an upset
+  // misplaces one word of one frame, and the copy reloads every cycle. A copy differs from the
+  // decode of its own cycle only after an unlocked cycle, where it locates for phase 1 (the first
+  // locked phase) whatever comes, and on a forced phase (the phase due); the send flags are clear
+  // or cut (ph_i is 0) on those cycles, so no word they locate is sent.
+  logic [PHASE_BITS-1:0] next_phase;  // unlocked (0): 1; forced: 0, unlocked
+  logic [PHASE_BITS-1:0] next_locate_phase;
+  logic [NUM_LANES-1:0][WORD_IDX_BITS-1:0] word_q;  // per lane (keep: synthesis merges equal flops)
+  logic [NUM_LANES-1:0][NUM_MODULES-1:0] sel_a_d;
+  logic [NUM_LANES-1:0][NUM_MODULES-1:0] sel_b_d;
+  logic [NUM_LANES-1:0][DEPTH_BITS-1:0] cut_a_d;  // MAX_PKT_BITS - d
+  logic [NUM_LANES-1:0][WORD_SHIFT-1:0] lead_b_d;
+  logic [NUM_LANES-1:0][NUM_MODULES-1:0] sel_a_q;
+  logic [NUM_LANES-1:0][NUM_MODULES-1:0] sel_b_q;
+  logic [NUM_LANES-1:0][DEPTH_BITS-1:0] cut_a_q;
+  logic [NUM_LANES-1:0][WORD_SHIFT-1:0] lead_b_q;
 
-  assign locate_phase = (phase_i >= PHASE_BITS'(CYCLES_PER_XING - LOCATE_AHEAD)) ?
-      phase_i - PHASE_BITS'(CYCLES_PER_XING - LOCATE_AHEAD) : phase_i + PHASE_BITS'(LOCATE_AHEAD);
+  assign next_phase = (phase_i >= PHASE_BITS'(CYCLES_PER_XING - 1)) ? '0 : phase_i + PHASE_BITS'(1);
+  assign next_locate_phase = (next_phase >= PHASE_BITS'(CYCLES_PER_XING - LOCATE_AHEAD)) ?
+      next_phase - PHASE_BITS'(CYCLES_PER_XING - LOCATE_AHEAD) : next_phase + PHASE_BITS'(LOCATE_AHEAD);
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      word_q[l] <= WORD_IDX_BITS'(next_locate_phase) * WORD_IDX_BITS'(NUM_LANES) + WORD_IDX_BITS'(l);
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -48,7 +65,7 @@ module trl_pack_lane
       logic [  OFFSET_BITS-1:0] word_pos;
       logic [    NUM_MODULES:0] started;  // packet m starts at or before bit 16w
       logic [  OFFSET_BITS-1:0] offset_a;
-      word = WORD_IDX_BITS'(locate_phase) * WORD_IDX_BITS'(NUM_LANES) + WORD_IDX_BITS'(l);
+      word = word_q[l];
       word_pos = OFFSET_BITS'(word) << WORD_SHIFT;
       for (int m = 0; m < NUM_MODULES; m++) begin
         started[m] = offset_i[m] <= word_pos;
