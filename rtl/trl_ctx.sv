@@ -98,7 +98,9 @@ module trl_ctx
   // Where a copy differs from the decode of its own cycle's (lock, phase):
   //   unlocked   it does not: the copy loads the next free row, the one the decode reads
   //   (0, 1)     the unlocked cycle before cannot tell a strobe, so the first locked cycle reads
-  //              first_row, the decode (one 4-bit select per bank on first_lock)
+  //              first_row, as the decode did: timing.locked and phase[0] still reach each bank
+  //              through one 4-bit select there (a free row presented at (0, 3) would break the
+  //              stream-row rule the view proof and the bound checkers hold from (0, 3))
   //   forced F   the copy reads the row due, the decode row 0. Either is a whole-row read whose
   //              tag follows it, so write-back, check, copy and window reads take it by its tag;
   //              F makes no step and the frames reading its rows are dropped (Phase restart).
@@ -118,7 +120,9 @@ module trl_ctx
   end
 
   assign first_lock = timing.locked && !rows_q.was_locked;
-  assign first_row  = (timing.phase < PHASE_BITS'(CTX_ROWS)) ? ROW_BITS'(timing.phase) : '0;
+  // The first locked phase is 1 (0 where a lock shows on the strobe's own cycle, as in the view
+  // proof's harness); a forced value there reads row 0 or 1.
+  assign first_row  = ROW_BITS'(timing.phase[0]);
   assign rd_row     = first_lock ? first_row : rows_q.row_copy;
 
   always_comb begin
