@@ -1,7 +1,8 @@
 // Clear engine of the context store: one clear at a time, zero codewords one row per cycle from
 // its step edge, so a bank is zero by the end of that crossing. A module bank first waits until the
 // module's unquarantined frames have left S4; the staging zeroing of STAGE and RETURN runs the same
-// way without touching CLEAR_DONE and CLEAR_BANK.
+// way without touching CLEAR_DONE and CLEAR_BANK. A run cut by a phase restart writes its ten rows
+// again in crossing 0 of the new lock.
 module trl_ctx_clear
   import trl_pkg::*;
 (
@@ -10,6 +11,8 @@ module trl_ctx_clear
     input tmr_rst_t rst_tmr_ni,  // one per TMR copy
     input logic step_i,  // step k: the edge ending (k+1, 0)
     input logic stamp_i,  // module state stamped into a frame this cycle
+    input logic locked_i,  // timing: locked from (0, 1) of a lock
+    input logic [PHASE_BITS-1:0] phase_i,  // timing: 15 on the cycle of a forced value
     input logic [NUM_MODULES-1:0] quarantined_i,  // voted module state
     input logic start_i,  // with step_i: a clear starts at this step
     input logic start_cmd_i,  // CLEAR command, else a staging zeroing
@@ -32,6 +35,7 @@ module trl_ctx_clear
   localparam int unsigned DRAIN_FREE = 3;
   localparam int unsigned DRAIN_BITS = $clog2(DRAIN_FREE + 1);
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(CTX_ROWS - 1);
+  localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(CYCLES_PER_XING - 1);
 
   // 2'd3 is no state: it never progresses and waits for the watchdog.
   typedef enum logic [1:0] {
@@ -68,6 +72,9 @@ module trl_ctx_clear
   logic         [           NUM_BANKS-1:0] bank_free;
   logic                                    running;
   logic                                    last_row;
+  logic                                    phase_forced;
+  logic                                    run_cut;
+  logic                                    run_unlocked;
   logic                                    trip;
   logic         [                     5:0] mismatch;
 
@@ -104,8 +111,18 @@ module trl_ctx_clear
   logic                     run_now;  // the run starts at this step edge
   logic [BANK_IDX_BITS-1:0] run_bank;  // bank written this cycle
 
-  assign running  = state_q == CL_RUN;
-  assign last_row = running && (row_q >= LAST_ROW);
+  // Phase restart (Timing, Phase restart, cut work). A run lies in phases 1..9, so a forced value
+  // met while running cuts rows written and not done: that edge writes nothing and the row count
+  // restarts. Units see the lock from (0, 1), not the relocking strobe, so a cut run rewrites row 0
+  // on every unlocked edge: the last is the one ending (0, 0), the earlier ones write zeros over a
+  // row zeroed before the cut, in a bank nothing else writes while the clear is busy. Rows 1..9
+  // follow at (0, 1)..(0, 9), so CLEAR_DONE reads 1 from (1, 0). A forced step edge is no step:
+  // the start comes at the next step made.
+  assign phase_forced = phase_i > LAST_PHASE;
+  assign running      = state_q == CL_RUN;
+  assign run_cut      = running && phase_forced;
+  assign run_unlocked = running && !phase_forced && !locked_i;
+  assign last_row     = running && locked_i && !phase_forced && (row_q >= LAST_ROW);
 
   always_comb begin
     state_d  = state_q;
@@ -124,7 +141,11 @@ module trl_ctx_clear
       end
       CL_RUN: begin
         row_d = row_q + ROW_BITS'(1);
-        if (last_row) begin
+        if (run_cut) begin
+          row_d = '0;
+        end else if (run_unlocked) begin
+          row_d = ROW_BITS'(1);  // row 0 is written now; row 1 follows at (0, 1)
+        end else if (last_row) begin
           state_d = CL_IDLE;
           row_d   = '0;
           if (job_q.is_cmd) begin
@@ -139,8 +160,7 @@ module trl_ctx_clear
     // The watchdog counts the steps of a waiting engine (a run lies between two steps).
     if (step_i && (state_q != CL_IDLE) && !running) begin
       wdog_d = wdog_q + WDOG_BITS'(1);
-      if ((state_q == CL_WAIT) && (32'(job_q.bank) < NUM_BANKS)
-          && bank_free[job_q.bank]) begin
+      if ((state_q == CL_WAIT) && (32'(job_q.bank) < NUM_BANKS) && bank_free[job_q.bank]) begin
         run_now = 1'b1;
       end else if (wdog_q >= WDOG_BITS'(WDOG_BOUND - 1)) begin
         trip          = 1'b1;
@@ -233,9 +253,9 @@ module trl_ctx_clear
   assign done_o = report_q.done;
   assign clear_bank_o = report_q.bank;
   assign job_bank_o = run_bank;
-  assign wr_en_o      = run_now || (running && (row_q <= LAST_ROW)
+  assign wr_en_o      = run_now || (running && !phase_forced && (row_q <= LAST_ROW)
                                     && (32'(job_q.bank) < NUM_BANKS));
-  assign wr_row_o = run_now ? '0 : row_q;
+  assign wr_row_o = (run_now || run_unlocked) ? '0 : row_q;
   assign wdog_trip_o = trip;
   assign mismatch_o = |mismatch;
 endmodule

@@ -246,18 +246,20 @@ bind trl_ctx_acc trl_ctx_acc_sva u_acc_sva (
 );
 
 bind trl_ctx_clear trl_ctx_clear_sva u_clear_sva (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .wr_en_i    (wr_en_o),
-    .wr_row_i   (wr_row_o),
-    .running_i  (running),
-    .run_now_i  (run_now),
-    .last_row_i (last_row),
-    .row_i      (row_q),
-    .done_rise_i(report_d.done && !report_q.done),
-    .step_i     (step_i),
-    .start_i    (start_i),
-    .free_i     (free_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .wr_en_i       (wr_en_o),
+    .wr_row_i      (wr_row_o),
+    .running_i     (running),
+    .run_now_i     (run_now),
+    .last_row_i    (last_row),
+    .row_i         (row_q),
+    .done_rise_i   (report_d.done && !report_q.done),
+    .step_i        (step_i),
+    .start_i       (start_i),
+    .free_i        (free_o),
+    .locked_i      (locked_i),
+    .phase_forced_i(phase_forced)
 );
 
 bind trl_regfile trl_regfile_sva #(

@@ -1,4 +1,5 @@
-// Assertions of trl_ctx_clear, bound to it: all ten rows before done, start only when free.
+// Assertions of trl_ctx_clear, bound to it: all ten rows before done, start only when free, and a
+// run cut by a phase restart writes nothing on the forced edge and all ten rows again.
 module trl_ctx_clear_sva
   import trl_pkg::*;
 (
@@ -10,14 +11,16 @@ module trl_ctx_clear_sva
     input logic                run_now_i,
     input logic                last_row_i,
     input logic [ROW_BITS-1:0] row_i,
-    input logic                done_rise_i,  // report done set this cycle
+    input logic                done_rise_i,    // report done set this cycle
     input logic                step_i,
     input logic                start_i,
-    input logic                free_i
+    input logic                free_i,
+    input logic                locked_i,
+    input logic                phase_forced_i  // forced value shown (15)
 );
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(CTX_ROWS - 1);
 
-  // Shadow of the rows written since the run began.
+  // Shadow of the rows written since the run began, or since the last cut.
   logic [CTX_ROWS-1:0] rows_written_q;
   logic [CTX_ROWS-1:0] rows_now;
 
@@ -29,7 +32,7 @@ module trl_ctx_clear_sva
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || last_row_i || !(running_i || run_now_i)) begin
+    if (!rst_ni || last_row_i || !(running_i || run_now_i) || phase_forced_i) begin
       rows_written_q <= '0;
     end else begin
       rows_written_q <= rows_now;
@@ -46,4 +49,16 @@ module trl_ctx_clear_sva
 
   a_row_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_i |-> row_i <= LAST_ROW);
+
+  // The edges from the forced value to the relocking strobe make no step: no row on the forced
+  // edge, none but row 0 (already zero) while unlocked, and no done until locked again.
+  a_cut_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_forced_i |-> !wr_en_i);
+
+  a_unlocked_row0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i && !locked_i |-> wr_row_i == '0);
+
+  a_done_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_rise_i |-> locked_i && !phase_forced_i);
 endmodule
