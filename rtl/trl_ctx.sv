@@ -526,6 +526,8 @@ module trl_ctx
       .rst_tmr_ni   (rst_tmr_ni),
       .step_i       (step),
       .stamp_i      (stamp),
+      .locked_i     (timing.locked),
+      .phase_i      (timing.phase),
       .quarantined_i(quarantined),
       .start_i      (clr_start),
       .start_cmd_i  (clr_cmd),

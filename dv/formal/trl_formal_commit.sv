@@ -174,6 +174,8 @@ module trl_formal_commit
       .rst_tmr_ni   ({TMR_COPIES{rst_n}}),
       .step_i       (step),
       .stamp_i      (locked_q && phase_q == PHASE_BITS'(1)),
+      .locked_i     (locked_q),
+      .phase_i      (phase_q),
       .quarantined_i(quar_q),
       .start_i      (clear_start),
       .start_cmd_i  (clear_cmd),
