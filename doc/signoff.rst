@@ -342,8 +342,27 @@ rest is the module's own logic, about 0.9 ns. The flow buffers such nets at plac
 full-size top has not had, so the figure after buffering is not known. The RTL answer is now in
 trl_in: each module registers its own copy of trl_in's phase decode for the next cycle (ring
 write, clear and cut-arrival count triplicated; read, decode and activation load one copy), so no
-phase-decode net ends in module logic; the lock (one gate, the locking cycle's write) and the TEST
-flag (the code select) still do. Not yet synthesized at full size: the figures above are without it.
+phase-decode net ends in module logic. Not yet synthesized at full size: the figures above are
+without it and without the per-instance copies below.
+
+Per-instance phase control since (Yosys alone on one unit of the small build, read_slang of the
+small file list, generic cells, loads counted on the nets; not the flow, not timed):
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   unit | net | before | after
+   trl_in | ``timing.evt.test`` | 55 gate loads in each module (about 660 large) | 3 gates and the stamp
+   trl_in | ``timing.locked`` | 7 gates and one AND per module | 3 gates and the stamp
+   trl_in | flops merged by flattened synthesis | 45 (15 single-copy bits x 3 modules) | none (``keep`` on the copies' processes)
+   trl_mac | each phase bit | 28 to 36 gate inputs across trl_mac and its 8 instances | 4 or 5 gates in trl_mac; the one-hot next phase drives one flop per instance
+   trl_pack | flop pins reached from ``timing.phase`` / ``timing.locked`` | 1,458 / 1,422 | 133 / 39
+   trl_pack | largest nets after the phase decode | 620, 358, 165 loads | 36, then 6
+   trl_ctx | read-row select nets | 10 nets of 3,510 loads, shared by the 5 banks (9,126 for 13) | 10 nets of 702 per bank
+
+trl_mac's copies are merged into one by flattened synthesis (the flow runs hierarchical); on the
+first locked cycle the lock and phase bit 0 still select every bank's read row.
 
 - ``make synth`` (SYN_BUILD=large, the default) runs **unit by unit**: each unit of ``trl_top`` as its
   own top from the same config and SDC (read_slang flattens the interface ports).

@@ -71,8 +71,10 @@ C 640) and 0x01400204 in the small one (N 4, L 2, C 320).
   deficit per module (20 bits large, 7 small, range 3.4 times the proved bound (N - 1) S / 2),
   truncation, header-only packets for quarantined or poisoned frames, striping, training word.
 - trl_fc: triplicated input register, phase lock, five codes at Hamming distance 4, BC, RESYNC,
-  TEST, LINK_RESET, watchdogs; restart and relock with no reset after a phase forced outside
-  0..9, four off-phase strobes in a row on one phase, or a two-copy phase upset inside 0..9.
+  TEST, LINK_RESET, watchdogs; a triplicated shadow of the phase counter: a phase outside 0..9,
+  a jump (counter and shadow disagree) or four off-phase strobes with codes of the table in a row
+  on one phase restart the block, which relocks with no reset; the cut work (clear, COPY, check
+  pass) is redone in crossing 0 of the new lock.
 - trl_ctx: 13 (5) SECDED banks scrubbed every cycle; triplicated commit FSM (CRC-32 and range
   check before SWAP at the orbit boundary, ABORT), CLEAR, quarantine, watchdogs.
 - trl_i2c: Fast-mode Plus target (60 ns spike filter, 16-bit auto-increment pointer, 32-bit words,
@@ -115,12 +117,15 @@ Not yet built or not yet run:
   trl_in_module registers its own copy of the phase control, e83f38b) and the full-size top is not
   synthesized again, so the figure is of the RTL without it. Area script only (the speed script
   did not finish).
-- Phase decode still fanned out from one unit-level decode: the lock (one gate per trl_in module)
-  and the TEST flag (the code select, 54 bits per module) reach trl_in module logic from trl_fc;
-  trl_mac_l1 and trl_mac_l2 decode the phase in every module (each phase bit feeds about 450
-  comparator inputs across the 24 instances); trl_ctx's read row reaches all banks; trl_pack_lane's
-  word locate; not changed, not measured at full size. trl_in's single-copy read, decode and load
-  copies stay one per module only with hierarchical synthesis (flattened, Yosys merges them).
+- Phase control: every trl_in module, trl_mac_l1 and trl_mac_l2 instance, context bank (read
+  row) and packer lane now registers its own copy, decoded from the next phase (loads counted by
+  Yosys on the small build in the Sign-off figures, Synthesis); not measured at full size. Still
+  shared: on the first locked cycle the lock and phase bit 0 select every bank's read row (a
+  registered copy cannot see the locking strobe a cycle early); `act.valid` of trl_in, one flop,
+  reaches every module's map capture (4,608 loads in the large build); the packer's D and s
+  update enable and trl_ctx's step, stamp and open decodes. trl_mac's copies stay one per
+  instance only with hierarchical synthesis (flattened, Yosys merges them; trl_in's and trl_pack_lane's
+  carry keep).
 - Netlist tests: `gls-top-port` (the small top bench on the 813 k-cell netlist) not run: its
   Verilator build was stopped at 14 minutes and 8.1 GB for memory (the same bench passes on the
   RTL); it places I2C writes only, so no register read runs on a netlist. `gls-top-upset` uses
@@ -160,13 +165,15 @@ Weaknesses found:
 - The fast-command inputs are registered, so the units see the lock a cycle later: a context
   write on the locking cycle is refused like one before the lock (Interface specification, Fast
   commands).
-- Off-phase restart (Design review, Phase-relock review): a two-copy phase upset that jumps
-  inside a clear's or a COPY's row crossing skips rows and finishes the work before any strobe
-  shows it (stale rows, no error; R1); a sender that strobes only for commands relocks on its
-  fifth strobe after the upset, never without strobes (R2); with such a sender, noise strobes
-  in step with the crossing on one phase can restart a locked block and leave it off the
-  sender's phase (R3, a risk the rule brings; with a strobe every crossing a locked block cannot
-  trip). Not fixed; the noise cases are not run.
+- Phase restart (Design review, Phase-jump review): the sender is specified to strobe every
+  crossing; one that strobes only for commands leaves the block unlocked after a restart until
+  its next strobe (J3) and has no guard against noise strobes with codes of the table in step
+  with the crossing (J2, not run); a noise strobe carrying a code of the table still ends an
+  off-phase run; a context write whose step a forced value cuts is not specified (J6; tests place
+  none there). A clear cut by a restart rewrites row 0 on every unlocked cycle (the units cannot
+  see the cycle (0, 0) the specification names): a two-bit flip put into that row while
+  unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
+  would correct a two-copy upset without a restart, is not built.
 - Phase upset inside 0..9: `relock_upset` runs it with zero inputs and IDLE commands from nine
   crossings before the upset and a RESYNC relock, since the specification leaves the packer's D
   and s open until the relock (Timing, Phase restart), and turns the bound checkers off from the
