@@ -2367,6 +2367,7 @@ void trl_model_fc(int xing, int code) {
     if (on_trip || t > model.trip_t || t < model.last_strobe_t) trip_now();
     if (on_trip) return;  /* a strobe on the cycle of the forced value is ignored */
   }
+  if (!model.locked && !fc_code_known(code & 0xFF)) return;  /* only a code of the table locks */
   xing = ix(xing);
   advance_time(xing);
   if (model.locked) strobe_seen(xing, CYCLES_PER_XING * xing, 0, code);

@@ -37,8 +37,9 @@ extern "C" {
  * registers at reset values, unlocked). num_modules is 12, 4 or 3. */
 void trl_model_reset(int num_modules);
 
-/* Fast command strobed on phase 0 of crossing xing (the first call is the lock, xing 0).
- * Codes outside the table are counted and ignored. */
+/* Fast command strobed on phase 0 of crossing xing (the first call with a code of the table is
+ * the lock, xing 0). Codes outside the table are counted and ignored after the lock; before it
+ * (and while unlocked after a restart) they are ignored and not counted, and do not lock. */
 void trl_model_fc(int xing, int code);
 /* Strobe with code on phase 1..9 of crossing xing after the lock: counted only. Strobes are
  * given in time order (a crossing's phase-0 strobe first). Four in a row on one phase with a code

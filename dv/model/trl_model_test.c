@@ -2487,6 +2487,22 @@ static void test_phase_jump(void) {
             (rd(1, 0, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE &&
             rd(1, 2, A_STAGE_WIN(179)) == 0 && care_of(1, 2, A_STAGE_WIN(179)) == ~0u,
         "phase jump in a clear's rows: rows again in crossing 0, CLEAR_DONE from (1, 0)");
+  /* only a strobe with a code of the table locks, after reset and after a restart; noise while
+   * unlocked is not counted */
+  cx_reset();
+  trl_model_fc(0, NOISE_CODE);
+  unsigned unlocked = 1;
+  trl_model_reg_read(-1, 0, A_FC_STATUS, &unlocked);
+  cx_to(6);
+  trl_model_phase_upset(6, 2, 5);
+  trl_model_fc(0, NOISE_CODE + 1);
+  unsigned relocked = 1;
+  trl_model_reg_read(-1, 0, A_FC_STATUS, &relocked);
+  cx = -1;
+  cx_to(4);
+  check(unlocked == 0 && relocked == 0 && rd(4, 1, A_FC_STATUS) == 1 &&
+            rd(4, 2, A_FC_CODE_ERR_CNT) == 0 && rd(4, 3, A_WDOG_TRIP_CNT) == 1,
+        "noise while unlocked: no lock, not counted; the next strobe of the table locks");
   /* a jump to a value not the phase due only: the same phase is no jump */
   cx_reset();
   cx_to(5);
