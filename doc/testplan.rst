@@ -337,6 +337,13 @@ relock_noise     both   design review cases R3, R4: a sender that strobes only f
                         relock by the sender's next strobe, frames from crossing 6 of the new lock;
                         then 20 more noise strobes on one phase without a restart; WDOG_TRIP_CNT 4
                         at the end. In the list: small seeds 1..3, large seed 101
+relock_unlocked  both   phase-jump review case J1: three noise strobes (codes outside the table)
+                        on the first unlocked cycles after reset and after each of six restarts
+                        (four jumps as relock_upset, u_phase and u_phase_due in turn, then two
+                        sender shifts as relock_offphase), then the lock by a strobe of the table:
+                        every frame from crossing 6 of each lock against the model, the registers
+                        of relock_upset and relock_offphase. In the list: small seed 1, large seed
+                        101
 random_wide      both   random with the WIDE context in every bank; figure: share of latents >= 32
                         and the histogram in quarters of 0..63 (every latent of the packets sent,
                         from the model); fails if none reaches 48..63
@@ -660,7 +667,7 @@ accuracy                                   backdoor    bulk calibration (48 CAL 
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
 relock_offphase, relock_upset,                         and timed to the cut work
-relock_jump, relock_noise
+relock_jump, relock_noise, relock_unlocked
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

@@ -89,6 +89,7 @@ function automatic void phase_drop_plans();
   fc_noise_sched.delete();
   fc_off_cur = -1;
   fc_noise_cur = -1;
+  fc_unlocked_noise = 0;
   fc_class_at.delete();
   impulse_at.delete();
   bc_seen.delete();

@@ -11,6 +11,7 @@ localparam int RESTART_IN_CLEAR = 4;  // restart number forced in a staging clea
 
 int phase_restarts = PHASE_RESTARTS;  // +RESTARTS=n
 int phase_forced_on = -1;  // +RESTART_PHASE=p: every restart forced on phase p, else drawn
+int relock_noise_strobes = 0;  // noise strobes on the unlocked cycles before each relock
 
 // Forced value on the cycle just driven: two copies written between the edges, so the voted
 // phase shows it until the next edge (Test access, phase restart).
@@ -54,6 +55,7 @@ task automatic phase_restart_once(input int n, input int k, input int p, input i
   locked = 0;  // unlocked from the next cycle: inputs ignored, outputs 0 after the open cycles
   phase_unlocked = 1;
   phase_drop_plans();
+  fc_unlocked_noise = relock_noise_strobes;
   repeat (gap) tick();
   lock(code);
   phase_unlocked = 0;

@@ -62,6 +62,7 @@ task automatic relock_follow(input string what, input int code, input longint fr
     fail($sformatf("%s: phase counter %0d on the trip cycle, expected %0d", what, shown,
                    PHASE_SHOWN_TRIP));
   relock_allowed = 0;
+  fc_unlocked_noise = relock_noise_strobes;
   repeat (RELOCK_GAP) tick();
   lock(code);
   relock_first_checked = frames_checked;
@@ -462,10 +463,42 @@ task automatic test_relock_noise();
            NOISE_MOVES, n_fc_offphase, n_fc_invalid);
 endtask
 
+// ---------------------------------------------------------------- noise while unlocked
+// Phase-jump review, case J1: only a strobe with a code of the table locks. Three noise strobes
+// on the first unlocked cycles after reset (run_relock_test) and after each restart (four jumps,
+// two sender shifts), then the lock by the strobe of the table: every frame from crossing 6 of
+// each lock against the model, the registers as in relock_upset and relock_offphase.
+task automatic test_relock_unlocked();
+  /*verilator no_inline_task*/
+  int q;
+  int v;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  tr_mode[0] = TR_SAT;
+  tr_mode[NUM_MODULES-1] = TR_SAT;
+  set_fc_rates(0.0, 0.1, 0.0, 0.0);
+  fc_p_link_reset = 0.2;
+  set_state('0, '0);
+  run_xings(20);
+  relock_noise_strobes = 3;
+  for (int n = 0; n < 4; n++) begin
+    q = lcg_range(rng, 0, 9);
+    v = (q + lcg_range(rng, 1, 9)) % 10;
+    relock_upset_once(n, xing + lcg_range(rng, 5, 40), q, v, n % 2);
+    run_xings(lcg_range(rng, 2, 20));
+  end
+  for (int n = 4; n < 6; n++) begin
+    relock_shift(n, lcg_range(rng, 1, 9));
+    run_xings(lcg_range(rng, 2, 20));
+  end
+  $display("FIGURE relock_unlocked: 3 noise strobes before the first lock and before each of 6 relocks (4 jumps, 2 sender shifts): each lock on the strobe of the table, every frame from crossing 6 against the model");
+endtask
+
 task automatic run_relock_test(input string name);
   /*verilator no_inline_task*/
+  if (name == "relock_unlocked") fc_unlocked_noise = 3;  // on the first cycles after reset
   start(CTX_POSITIVE, 2, FC_IDLE);
   if (name == "relock_upset") test_relock_upset();
+  else if (name == "relock_unlocked") test_relock_unlocked();
   else if (name == "relock_jump") test_relock_jump();
   else if (name == "relock_noise") test_relock_noise();
   else test_relock_offphase();

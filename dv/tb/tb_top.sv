@@ -128,6 +128,7 @@ module tb_top;
   int fc_off_cur = -1;
   int fc_off_code_cur = -1;
   int fc_noise_cur = -1;
+  int fc_unlocked_noise = 0;  // noise strobes on the next unlocked cycles (only a code of the table locks)
   bit fc_off_all = 0;  // strobe on every phase 1..9 (counter saturation)
   int n_fc_invalid = 0;
   int fc_class_at[int];  // crossing -> class of its command (cover), 0 none or IDLE
@@ -1215,6 +1216,7 @@ module tb_top;
       xing     = 0;
       phase    = 0;
       phase_unlocked = 0;
+      fc_unlocked_noise = 0;
     end
     if (u_i2c_ctrl.n_conds != i2c_conds_seen) begin
       i2c_conds_seen = u_i2c_ctrl.n_conds;
@@ -1225,6 +1227,12 @@ module tb_top;
     i2c_hold_cycle();
     if (!locked) begin
       drive_junk(1'b0);
+      if (fc_unlocked_noise > 0) begin
+        fc_strobe = 1'b1;
+        fc_code = 8'(noise_code());
+        trl_model_fc(0, int'(fc_code));  // ignored while unlocked
+        fc_unlocked_noise--;
+      end
       reg_fsm();
       return;
     end
@@ -1353,7 +1361,8 @@ module tb_top;
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
     else if (test_name == "restart_ctx" || test_name == "restart_miss") run_restart_ctx();  // in tb_tests_phase.svh
     else if (test_name == "relock_offphase" || test_name == "relock_upset" ||
-             test_name == "relock_jump" || test_name == "relock_noise")
+             test_name == "relock_jump" || test_name == "relock_noise" ||
+             test_name == "relock_unlocked")
       run_relock_test(test_name);  // in tb_tests_relock.svh
 `endif
 `endif
