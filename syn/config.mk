@@ -39,8 +39,11 @@ export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Floorplan to routing (make pnr). Utilization leaves room for the buffered reset tree and hold
-# buffers; the die follows from it, so one setting serves every block.
-export CORE_UTILIZATION = 40
+# buffers; the die follows from it. Blocks cut out at a wide interface have more pins than a 40 %
+# die's edge holds (PPL-0024): they get the utilization at which the flow's pin placer fits them.
+util_trl_ctx_acc := 12
+util_trl_regfile_read := 6
+export CORE_UTILIZATION = $(or $(util_$(SYN_UNIT)),40)
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 # After DRT-9419 (a far-missed clock stops the router): no repair between global and detailed route.
@@ -48,4 +51,8 @@ export SKIP_INCREMENTAL_REPAIR = 1
 # Hold is repaired only at CTS, on placement parasitics, which the routed wires miss by a few ps
 # (trl_pack_lane: -1.2 ps at BC with no margin; trl_in_module: -2.9 ps with 10, a register into the
 # ring RAM's read address). Repair to +20 ps: a repair margin, not a constraint.
-export HOLD_SLACK_MARGIN = 20
+# trl_regarray: its 7,020 array flops hold through their own enable multiplexer (Q to D of one
+# flop, no clock skew in the path) at +2 ps; a margin would buffer every one (7,531 buffers, then
+# RSZ-0060, the repair's buffer limit), so it is repaired to zero slack.
+hold_trl_regarray := 0
+export HOLD_SLACK_MARGIN = $(or $(hold_$(SYN_UNIT)),20)
