@@ -1,6 +1,6 @@
-// Fast-command decoder and timing: input register, phase lock, phase and crossing counters, BC,
-// training window, the event of aligned crossing k (computed in crossing k+1), the training and
-// phase watchdogs, and the phase restart on a forced value, a phase jump or an off-phase run.
+// Fast-command decoder and timing: input register, phase lock and counters, BC and the orbit
+// boundary, training window, the event of aligned crossing k (computed in crossing k+1), the
+// training and phase watchdogs, and the phase restart.
 module trl_fc
   import trl_pkg::*;
 (
@@ -68,8 +68,14 @@ module trl_fc
   logic [TRAIN_LEN_BITS-1:0] train_wdog_q;  // training crossings still allowed by the watchdog
 
   logic locked_d;
-  logic [PHASE_BITS-1:0] phase_d;
+  logic port_code_known;  // fc_code_i is a code of the table
+  logic lock_strobe;  // a strobe that may lock: the table's codes only
+  logic [PHASE_BITS-1:0] phase_d;  // u_phase's next value, from its own voted value
+  logic [PHASE_BITS-1:0] phase_due_d;  // u_phase_due's, from the shadow's own voted value
   logic phase_wrap;
+  logic bc_synced_q;  // BC follows the sender: from reset, or from the first BCR after a restart
+  logic bc_synced_d;
+  logic orbit_boundary;
   logic [SLOT_BITS-1:0] slot_d;
   logic decode_now;
   logic code_known;
@@ -87,6 +93,7 @@ module trl_fc
   logic mm_locked;
   logic mm_phase;
   logic mm_phase_due;
+  logic mm_bc_synced;
   logic mm_slot;
   logic mm_cmd;
   logic mm_evt;
@@ -115,30 +122,54 @@ module trl_fc
   // Phase watchdog: a voted phase outside 0..9 (two copies forced, or the run's 15) or other than
   // the shadow's (two copies of either upset or forced: a jump) is a forced value. The units see
   // 15 on it, so none acts on a phase other than the one due, and the lock drops: the next strobe
-  // restarts the crossing count on the sender's phase.
+  // with a code of the table restarts the crossing count on the sender's phase.
   assign phase_jump = phase_voted != phase_due;
   assign phase_trip = phase_jump || (phase_voted > LAST_PHASE);
   // 15 is all ones, so the select is an OR per bit: with the compare, the only logic between the
   // voters and the units.
   assign phase_q    = phase_trip ? RESTART_PHASE : phase_voted;
   assign phase_wrap = phase_q == LAST_PHASE;
+  // Lock only on a code of the table, so noise in step with the crossing never relocks the block.
+  // Port to lock and phase flops, about 5 gate levels (2 before): each compare a NAND4 of its one
+  // bits and an OR4 of its zero bits into a NOR2, the OR of five with the strobe in two, then the
+  // flop's AOI or mux.
+  assign port_code_known = fc_code_i inside {FC_IDLE, FC_BCR, FC_RESYNC, FC_TEST, FC_LINK_RESET};
+  assign lock_strobe = fc_strobe_i && port_code_known;
   // The locking cycle is phase 0 of crossing 0: the units see the lock from its phase 1. The
   // cycle of a trip unlocks for at least one cycle, so a strobe on it is ignored.
-  assign locked_d   = !phase_trip && (locked_q || fc_strobe_i);
+  assign locked_d = !phase_trip && (locked_q || lock_strobe);
+  // Each register steps from its own voted value through its own mux and increment, so a
+  // transient in either next-value logic loads one register only and shows as a jump. Only the
+  // selects (trip, lock, run) are shared; a transient on one of them restarts or unlocks both.
   // The strobe enters only the unlocked leg, last: a short port-to-flop path.
   always_comb begin
     if (phase_trip) begin
       phase_d = '0;
     end else if (!locked_q) begin
-      phase_d = PHASE_BITS'(fc_strobe_i);  // a strobe now is phase 0
+      phase_d = PHASE_BITS'(lock_strobe);  // a strobe now is phase 0
     end else if (relock_now) begin
       phase_d = RESTART_PHASE;  // shows on the second cycle after the fourth strobe's port cycle
-    end else if (phase_wrap) begin
+    end else if (phase_voted == LAST_PHASE) begin
       phase_d = '0;
     end else begin
-      phase_d = phase_q + PHASE_BITS'(1);
+      phase_d = phase_voted + PHASE_BITS'(1);
     end
   end
+
+  always_comb begin
+    if (phase_trip) begin
+      phase_due_d = '0;
+    end else if (!locked_q) begin
+      phase_due_d = PHASE_BITS'(lock_strobe);
+    end else if (relock_now) begin
+      phase_due_d = RESTART_PHASE;
+    end else if (phase_due == LAST_PHASE) begin
+      phase_due_d = '0;
+    end else begin
+      phase_due_d = phase_due + PHASE_BITS'(1);
+    end
+  end
+
   // Crossing 0 is the locking crossing, after reset or after a phase trip.
   assign slot_d = locked_q ? slot_q + SLOT_BITS'(1) : '0;
 
@@ -164,14 +195,14 @@ module trl_fc
       .mismatch_o(mm_phase)
   );
 
-  // Same next value: two copies of either register upset to another value show as a jump.
+  // Two copies of either register upset to another value show as a jump.
   trl_tmr_reg #(
       .WIDTH(PHASE_BITS)
   ) u_phase_due (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
-      .d_i       (phase_d),
+      .d_i       (phase_due_d),
       .q_o       (phase_due),
       .mismatch_o(mm_phase_due)
   );
@@ -333,14 +364,33 @@ module trl_fc
   // ---------------------------------------------------------------- outputs
   // All from flops (phase through the jump compare): locked is high from (0, 1), so no unit sees
   // the locking cycle as locked.
-  assign timing.locked       = locked_q;
-  assign timing.phase        = phase_q;
-  assign timing.xing_start   = locked_q && (phase_q == '0);
-  assign timing.xing_slot    = slot_q;
-  assign timing.evt          = evt_q;
-  // BC(k) == 0 in the cycle the event of aligned crossing k is computed, (k+1, 0); taken from the
-  // BC mux selects rather than the mux output, so no zero test of evt_d.bc on the path.
-  assign timing.bc_zero_next = evt_en && (cmd_q.bcr ? (cfg.bcr_value == '0) : bc_wraps);
+  assign timing.locked = locked_q;
+  assign timing.phase = phase_q;
+  assign timing.xing_start = locked_q && (phase_q == '0);
+  assign timing.xing_slot = slot_q;
+  assign timing.evt = evt_q;
+  assign timing.bc_zero_next = orbit_boundary;
+
+  // Aligned crossing k is an orbit boundary, flagged in the cycle its event is computed, (k+1, 0):
+  // BC(k) == 0, taken from the BC mux selects rather than the mux output (no zero test of
+  // evt_d.bc on the path), and BC following the sender. A BCR synchronizes its own crossing, the
+  // relocking strobe's too; the frame header's BC keeps the block's count either way.
+  assign orbit_boundary = evt_en && (cmd_q.bcr ? (cfg.bcr_value == '0) : (bc_synced_q && bc_wraps));
+
+  // Set from reset, so the first lock after reset counts as synchronized; a restart clears it.
+  assign bc_synced_d = !phase_trip && (bc_synced_q || (evt_en && cmd_q.bcr));
+
+  trl_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_bc_synced (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (bc_synced_d),
+      .q_o       (bc_synced_q),
+      .mismatch_o(mm_bc_synced)
+  );
 
   // Watchdog trips, registered in triplicate: a single-flop upset here must not fake a trip. The
   // two never coincide (training trips on phase 0, the phase watchdog off 0..9).
@@ -388,7 +438,7 @@ module trl_fc
       // Off-phase by the port cycle's phase, not the phase shown now (which may be forced).
       health.fc_phase_err <= offphase_now;
       health.mismatch_fc  <= mm_in || mm_locked || mm_phase || mm_phase_due || mm_slot || mm_cmd
-          || mm_evt || mm_train || mm_train_wdog || mm_trip || mm_run;
+          || mm_evt || mm_train || mm_train_wdog || mm_trip || mm_run || mm_bc_synced;
     end
   end
 
