@@ -874,6 +874,7 @@ typedef struct {
   int commit_target;
 
   int bc;
+  int no_boundary;  /* after a phase restart: no orbit boundary until a BCR is applied */
   int steps_done;   /* newest step applied */
   int frozen_lo;    /* phase restart: edges in [frozen_lo, frozen_hi] make no step */
   int frozen_hi;
@@ -1723,7 +1724,7 @@ static void commit_transition(int k, int t) {
         to_loading(ERR_ABORT_UNCORR, k, t);
         return;
       }
-      if (k >= st->check_step + 3 && st->bc == 0 && !swap_blocked(t)) {
+      if (k >= st->check_step + 3 && st->bc == 0 && !st->no_boundary && !swap_blocked(t)) {
         int m = st->target;
         st->state = CS_SWAP;
         st->swap_step = k;
@@ -1866,6 +1867,7 @@ static void store_step(int k, int t) {
   int code = (model.fc[k % RING].tag == k) ? model.fc[k % RING].code : -1;
   if (code == FC_BCR) {
     st->bc = (int)cfg->bcr_value;
+    st->no_boundary = 0;
   } else if (k == model.epoch) {
     st->bc = 0;
   } else {
@@ -2795,6 +2797,7 @@ static void restart_at(int k, int phase, int forced) {
     st->copy_due[0] = st->copy_due[1] = -100;
   }
   if (st->redo_clear) st->eng.start = REDO_HOLD;
+  st->no_boundary = 1;  /* BC(0) = 0 of the new count is no orbit boundary (Phase restart) */
   /* no step from the forced cycle's edge to the relocking strobe's */
   st->frozen_lo = t;
   st->frozen_hi = 10 * (k + 1);

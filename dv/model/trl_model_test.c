@@ -1988,6 +1988,7 @@ static void test_phase_restart_ctx(void) {
   cx_to(5);
   trl_model_phase_restart(5, 5);
   cx = -1;
+  cx_bcr_every = 8;  /* no orbit boundary after the restart until a BCR */
   check(st_state(rd(1, 5, A_CTX_STATUS)) == S_CHECKING && care_of(1, 5, A_CTX_STATUS) == ~0u &&
             st_state(rd(3, 5, A_CTX_STATUS)) == S_ARMED && care_of(3, 5, A_CTX_STATUS) == ~0u,
         "phase restart in CHECKING: the pass again in crossing 0, result at step 1");
@@ -2134,7 +2135,8 @@ static void test_phase_restart(void) {
         "phase restart on phase 7: D as left by the frame allocated on (30, 6)");
   check(rd(2, 3, A_FRAME_ERR_CNT(2)) == 1, "phase restart: a missing beat before the forced phase counted");
 
-  /* a commit ARMED at the force: step 0 of the new lock has BC(0) = 0, so SWAP there */
+  /* a commit ARMED at the force: BC(0) = 0 of the new lock is no orbit boundary, so no SWAP
+   * until the BCR of crossing 2 */
   net_t net;
   unsigned image[IMAGE_WORDS];
   small_net(&net);
@@ -2151,9 +2153,15 @@ static void test_phase_restart(void) {
   trl_model_phase_restart(10, 3);
   cx = -1;
   int m = -1;
-  check(st_state(rd(1, 5, A_CTX_STATUS)) == S_SWAP && trl_model_last_swap(&m) == 0 && m == 1,
-        "phase restart in ARMED: SWAP at step 0 of the new lock");
-  check(st_state(rd(12, 5, A_CTX_STATUS)) == S_IDLE && st_result(rd(12, 6, A_CTX_STATUS)) == 1,
+  int armed1 = st_state(rd(1, 5, A_CTX_STATUS)) == S_ARMED;
+  cx_to(1);
+  cx = 2;
+  trl_model_fc(2, 0xAA);
+  cx_drive(2);
+  check(armed1 && st_state(rd(3, 5, A_CTX_STATUS)) == S_SWAP && trl_model_last_swap(&m) == 2 &&
+            m == 1,
+        "phase restart in ARMED: no orbit boundary at the relock, SWAP at the BCR of crossing 2");
+  check(st_state(rd(14, 5, A_CTX_STATUS)) == S_IDLE && st_result(rd(14, 6, A_CTX_STATUS)) == 1,
         "phase restart in ARMED: the commit runs to IDLE, COMMITTED");
 
   /* a clear cut in its row crossing writes its rows again in crossing 0 of the new lock; one

@@ -121,14 +121,20 @@ task automatic test_phase_restart();
       k_force = s + 1;
     end
     phase_restart_once(n, k_force, p, v, gap, code, forced_cycle);
+    // no orbit boundary after a restart until a BCR: the relock's, or one in crossing 2
+    if (n == RESTART_IN_COMMIT && code != int'(FC_BCR)) begin
+      fc_sched[1] = FC_IDLE;
+      fc_sched[2] = FC_BCR;
+    end
     first_checked = frames_checked;
     while (frames_checked == first_checked) tick();
     // the first frame compared is that of aligned crossing 0, sent in crossing 6 of the new lock
     if (cycle - forced_cycle > worst_cycles) worst_cycles = cycle - forced_cycle;
     if ((cycle - forced_cycle + 9) / CYCLES_PER_XING > worst_xings)
       worst_xings = int'((cycle - forced_cycle + 9) / CYCLES_PER_XING);
-    // the commit kept: SWAP at step 0 of the new lock (BC(0) = 0), then to IDLE
-    if (n == RESTART_IN_COMMIT) commit_finish(m, k, 0, CTX_RESULT_COMMITTED, "phase_restart commit");
+    // the commit kept: SWAP at that BCR (BCR_VALUE 0), then to IDLE
+    if (n == RESTART_IN_COMMIT)
+      commit_finish(m, k, (code == int'(FC_BCR)) ? 0 : 2, CTX_RESULT_COMMITTED, "phase_restart commit");
     run_xings(lcg_range(rng, 2, 30));
     if (n == RESTART_IN_CLEAR) begin
       ctx_status(value);
@@ -243,7 +249,10 @@ task automatic cut_restart(input int n, input int c, output int mm);
   else
     phase_restart_once(n, k, p, 10 + lcg_range(rng, 0, 5), lcg_range(rng, 0, 35),
                        codes[lcg_range(rng, 0, 3)], forced_cycle);
-  orb_b0 = 0;  // BC(0) = 0 at the new lock (BCR_VALUE 0), no BCR after it
+  // no orbit boundary after a restart until a BCR: one in crossing 8 (BCR_VALUE 0) keeps the
+  // boundaries of BC(0) = 0 every CUT_ORBIT crossings
+  fc_sched[CUT_ORBIT] = FC_BCR;
+  orb_b0 = 0;
   orb_len = CUT_ORBIT;
 endtask
 
