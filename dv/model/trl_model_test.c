@@ -1988,6 +1988,7 @@ static void test_phase_restart_ctx(void) {
   cx_to(5);
   trl_model_phase_restart(5, 5);
   cx = -1;
+  cx_bcr_every = 8;  /* no orbit boundary after the restart until a BCR */
   check(st_state(rd(1, 5, A_CTX_STATUS)) == S_CHECKING && care_of(1, 5, A_CTX_STATUS) == ~0u &&
             st_state(rd(3, 5, A_CTX_STATUS)) == S_ARMED && care_of(3, 5, A_CTX_STATUS) == ~0u,
         "phase restart in CHECKING: the pass again in crossing 0, result at step 1");
@@ -2134,7 +2135,8 @@ static void test_phase_restart(void) {
         "phase restart on phase 7: D as left by the frame allocated on (30, 6)");
   check(rd(2, 3, A_FRAME_ERR_CNT(2)) == 1, "phase restart: a missing beat before the forced phase counted");
 
-  /* a commit ARMED at the force: step 0 of the new lock has BC(0) = 0, so SWAP there */
+  /* a commit ARMED at the force: BC(0) = 0 of the new lock is no orbit boundary, so no SWAP
+   * until the BCR of crossing 2 */
   net_t net;
   unsigned image[IMAGE_WORDS];
   small_net(&net);
@@ -2151,9 +2153,15 @@ static void test_phase_restart(void) {
   trl_model_phase_restart(10, 3);
   cx = -1;
   int m = -1;
-  check(st_state(rd(1, 5, A_CTX_STATUS)) == S_SWAP && trl_model_last_swap(&m) == 0 && m == 1,
-        "phase restart in ARMED: SWAP at step 0 of the new lock");
-  check(st_state(rd(12, 5, A_CTX_STATUS)) == S_IDLE && st_result(rd(12, 6, A_CTX_STATUS)) == 1,
+  int armed1 = st_state(rd(1, 5, A_CTX_STATUS)) == S_ARMED;
+  cx_to(1);
+  cx = 2;
+  trl_model_fc(2, 0xAA);
+  cx_drive(2);
+  check(armed1 && st_state(rd(3, 5, A_CTX_STATUS)) == S_SWAP && trl_model_last_swap(&m) == 2 &&
+            m == 1,
+        "phase restart in ARMED: no orbit boundary at the relock, SWAP at the BCR of crossing 2");
+  check(st_state(rd(14, 5, A_CTX_STATUS)) == S_IDLE && st_result(rd(14, 6, A_CTX_STATUS)) == 1,
         "phase restart in ARMED: the commit runs to IDLE, COMMITTED");
 
   /* a clear cut in its row crossing writes its rows again in crossing 0 of the new lock; one
@@ -2487,6 +2495,22 @@ static void test_phase_jump(void) {
             (rd(1, 0, A_CTX_STATUS) & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE &&
             rd(1, 2, A_STAGE_WIN(179)) == 0 && care_of(1, 2, A_STAGE_WIN(179)) == ~0u,
         "phase jump in a clear's rows: rows again in crossing 0, CLEAR_DONE from (1, 0)");
+  /* only a strobe with a code of the table locks, after reset and after a restart; noise while
+   * unlocked is not counted */
+  cx_reset();
+  trl_model_fc(0, NOISE_CODE);
+  unsigned unlocked = 1;
+  trl_model_reg_read(-1, 0, A_FC_STATUS, &unlocked);
+  cx_to(6);
+  trl_model_phase_upset(6, 2, 5);
+  trl_model_fc(0, NOISE_CODE + 1);
+  unsigned relocked = 1;
+  trl_model_reg_read(-1, 0, A_FC_STATUS, &relocked);
+  cx = -1;
+  cx_to(4);
+  check(unlocked == 0 && relocked == 0 && rd(4, 1, A_FC_STATUS) == 1 &&
+            rd(4, 2, A_FC_CODE_ERR_CNT) == 0 && rd(4, 3, A_WDOG_TRIP_CNT) == 1,
+        "noise while unlocked: no lock, not counted; the next strobe of the table locks");
   /* a jump to a value not the phase due only: the same phase is no jump */
   cx_reset();
   cx_to(5);
