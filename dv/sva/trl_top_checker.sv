@@ -77,7 +77,10 @@ module trl_top_checker
     end
   end
   assign settled = rst_ni && (&rst_sr_q);
-  assign lock_now = settled && !locked_q && fc_strobe_i && !phase_restart_i;
+  // Only a strobe with a code of the table locks (Interface specification, Phase and crossings).
+  logic code_known;
+  assign code_known = fc_code_i inside {FC_IDLE, FC_BCR, FC_RESYNC, FC_TEST, FC_LINK_RESET};
+  assign lock_now = settled && !locked_q && fc_strobe_i && code_known && !phase_restart_i;
   assign phase_now = locked_q ? phase_q : '0;
   assign xing_start = lock_now || (locked_q && phase_q == 0);
 
