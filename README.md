@@ -143,10 +143,11 @@ Not yet built or not yet run:
 - Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
   model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
   on (they pause for a COPY cut by a restart).
-- Formal: commit_check does not close, so SWAP after a passing check stands on assume-guarantee;
-  CRC linearity is by construction, not tool-proved; ctx_check_row_pairs and ctx_check_ref are
-  undecided; first-frame checks not rerun; pack_lane rests on two harness lemmas (Sign-off
-  figures, Formal).
+- Formal: commit_check closes only with the check's CRC register cut free (the commit rules
+  read the check's code, not the CRC value); the uncut form is open after 16 minutes;
+  ctx_check_ref is open and ctx_check_row_pairs undecided (ctx_check_crc, a Yosys miter decided
+  by ABC's BDDs, proves the CRC row update instead); first-frame checks not rerun; pack_lane
+  rests on two harness lemmas (Sign-off figures, Formal).
 - Mutants: a unit's share of the 30 is the draw's (4 rows, trl_fmt 2), not its size (Sign-off
   figures, Mutants); not redrawn.
 - `cover_walk` requests its commands on phases 2..6 only; phase-0 requests are run by directed
