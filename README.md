@@ -89,7 +89,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 
 | figure | measured | make target, commit |
 |---|---|---|
-| tests | **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 | `make ci`, c8ba35b; `make test-long`, 5dcd56a |
+| tests | **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
 | coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
 | formal | 13 of 13 PASS, 389 s; the two long proofs PASS, 72 s and 220 s | `make formal`, c8ba35b; `make formal-ctx-long`, RTL of 225003e |
 | mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
@@ -138,8 +138,9 @@ Not yet built or not yet run:
   (trl_ctx_commit, trl_ctx_clear, trl_in, trl_fc, trl_health, register file).
 - The platform's `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes
   into memory, so the netlist tests use `dv/gls/fakeregfile_128x64.v`.
-- `make test-long` (the large build through the I2C pins) passed on 5dcd56a; not rerun on the
-  later RTL (a run on 52edb22 was stopped in its bench build to free memory for routing).
+- `make test-long` (the large build through the I2C pins) passed on the RTL of c8ba35b; not rerun
+  on this landing's RTL (each run is about 25 minutes of CPU, two hours of wall time on the loaded
+  machine).
 - Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
   model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
   on (they pause for a COPY cut by a restart).
