@@ -77,7 +77,9 @@ module trl_top_checker
     end
   end
   assign settled = rst_ni && (&rst_sr_q);
-  assign lock_now = settled && !locked_q && fc_strobe_i && !phase_restart_i;
+  // Only a strobe with a code of the table locks (Timing, Phase and crossings).
+  assign lock_now = settled && !locked_q && fc_strobe_i && !phase_restart_i
+      && (classify(fc_strobe_i, fc_code_i) != 3'(CodeInvalid));
   assign phase_now = locked_q ? phase_q : '0;
   assign xing_start = lock_now || (locked_q && phase_q == 0);
 
