@@ -818,6 +818,7 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
 * triplicated registers (three copies ``copy_q[0..2]`` each), for upset tests:
   ``u_fc.u_fc_in`` ({strobe, code[7:0], phase[3:0]} of the previous cycle, phase 0 while
   unlocked), ``u_fc.u_run`` (off-phase run {length[2:0], phase[3:0]}), ``u_fc.u_phase``, ``u_fc.u_phase_due``,
+  ``u_fc.u_bc_synced`` (a BCR applied since the last restart),
   ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
   ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
   ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_deficit`` (the deficits D_m, w bits each at
