@@ -433,9 +433,14 @@ each block of ``PNR_BLOCKS`` (``BUILD.BLOCK``, one after the other, ``NUM_CORES`
 pnr-synth-BUILD.BLOCK`` runs only its synthesis and the TMR check), from the same
 ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``: one 400 MHz clock (2,500 ps, 50 ps
 uncertainty), 500 ps input and output delays on every port, no timing exception (the reset nets
-are buffered by the flow like any other); 40 % core utilization, placement density 0.60; ring RAMs
+are buffered by the flow like any other); 40 % core utilization (12 % for trl_ctx_acc and 6 % for
+trl_regfile_read, whose 3,140 and 4,514 pins a 40 % die's edge cannot hold: PPL-0024),
+placement density 0.60; ring RAMs
 as ``fakeregfile_128x64`` macros (halo 2 um); corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
-25 C); hold repaired at clock-tree synthesis to a 20 ps margin (10 ps for the rows routed before trl_in_module's first attempt; HOLD_SLACK_MARGIN: a repair
+25 C); hold repaired at clock-tree synthesis to a 20 ps margin (10 ps for the rows routed before
+trl_in_module's first attempt; 0 for trl_regarray, whose 7,020 array flops hold through their own
+enable multiplexer at +2 ps with no clock skew in the path, where a margin buffered every one and
+stopped at the repair's buffer limit, RSZ-0060; HOLD_SLACK_MARGIN: a repair
 margin, since that repair works on placement parasitics and trl_pack_lane routed 1.2 ps, then
 0.1 ps, short at BC without it); no repair between global and detailed routing
 (SKIP_INCREMENTAL_REPAIR, after DRT-9419 on a far-missed clock). ``syn/corners.tcl`` then reads the extracted parasitics for setup WNS, TNS and
@@ -477,6 +482,8 @@ none for trl_regfile_cal, one of 48 fields per module).
    trl_ctx_scrub (small) | unit of trl_ctx | 4,857 | 745.1 | 48.4 % | +894.1 | 0.0 | +1194.4 | 0.0 | +38.2 | 0 | yes | 0.977 | 1.590 | 24.43 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_ctx_scrub``
    trl_ctx_scrub_staging (small) | unit of trl_ctx | 5,282 | 783.0 | 48.8 % | +878.0 | 0.0 | +1188.8 | 0.0 | +30.1 | 0 | yes | 0.967 | 1.570 | 6.04 (4) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_ctx_scrub_staging``
    trl_mac_l1 (small) | unit of trl_mac | 44,259 | 5,500.1 | 41.7 % | +541.1 | 0.0 | +1308.8 | 0.0 | +1.7 | 0 | yes | 12.200 | 19.800 | 305.00 (1) | c3c550b | ``make pnr PNR_BLOCKS=small.trl_mac_l1``
+   trl_ctx_acc (small) | unit of trl_ctx | 9,492 | 921.0 | 16.5 % | +952.8 | 0.0 | +1229.1 | 0.0 | +19.8 | 0 | yes | 0.331 | 0.509 | 2.07 (4) | 865e29a | ``make pnr PNR_BLOCKS=small.trl_ctx_acc``
+   trl_in_module (small), second attempt | unit of trl_in | 17,162 | 2,204.1 | 44.9 % | +756.5 | 0.0 | +1485.8 | 0.0 | +7.7 | 0 | yes | 13.400 | 20.900 | 335.00 (1) | e4ca495 | ``make pnr PNR_BLOCKS=small.trl_in_module``
    trl_in_module (small), first attempt: **hold miss** | unit of trl_in | 16,823 | 2,186.8 | 44.0 % | +668.3 | 0.0 | +1488.4 | 0.0 | **-2.9** (BC; TNS -10.0) | 0 | yes | 12.800 | 19.800 | 320.00 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_in_module``
 
 Which rows cover which unit of trl_top (size taken, instances small / large); the logic in no row,
@@ -527,14 +534,17 @@ no triplicated register unless ``syn/Makefile`` lists it (TMR_FREE); the datapat
 trl_mac_l1, trl_mac_l2, trl_regarray and trl_regfile_read are now listed. Run times at NUM_CORES 5 beside the other work: trl_ctx_commit 27
 min, trl_pack 39 min, trl_fmt 29 min (5.0 GB peak), trl_mac_l1 2 h 21 min (detailed routing 1 h
 37 min, 13.5 GB: 10,734 violations after its first pass, 0 after the eighth), trl_in_module 41
-min, trl_regfile_cal 5 min, trl_ctx_scrub 13 min, trl_ctx_scrub_staging 14 min.
+min, trl_regfile_cal 5 min, trl_ctx_scrub 13 min, trl_ctx_scrub_staging 14 min; at NUM_CORES 6
+on the loaded machine: trl_ctx_acc 1 h 4 min (6.1 GB; detailed routing 37 min on its 12 % die),
+trl_in_module's second attempt 1 h 19 min (6.4 GB).
 
 trl_in_module's first attempt misses hold by 2.9 ps at BC (two endpoints, TNS -10.0 ps): the read
 beat, now a flop of the module (``rd_beat_q``), drives the ring RAM macro's read address through
 the three hold buffers the clock-tree step added to a 10 ps margin; against the macro's 50 ps
 hold time and its later clock the routed wires leave -2.9 ps. The flow's repair margin is now 20
-ps (``HOLD_SLACK_MARGIN``, a repair margin, not a constraint); the second attempt on it is queued,
-not run. Rows before that change were routed with the 10 ps margin. Not run (README, Known issues): floorplan to
+ps (``HOLD_SLACK_MARGIN``, a repair margin, not a constraint). The second attempt (RTL of
+e4ca495, with the per-module lock and TEST select) routes clean: hold +7.7 ps, setup +756.5 ps at
+WC. Rows before that change were routed with the 10 ps margin. Not run (README, Known issues): floorplan to
 final report of the blocks above. Not attempted: the whole top, the large trl_pack and trl_fmt.
 
 Netlist tests
