@@ -874,6 +874,7 @@ typedef struct {
   int commit_target;
 
   int bc;
+  int bc_synced;    /* a BCR applied since the last phase restart (reset counts as one) */
   int steps_done;   /* newest step applied */
   int frozen_lo;    /* phase restart: edges in [frozen_lo, frozen_hi] make no step */
   int frozen_hi;
@@ -1052,6 +1053,7 @@ static void store_reset(void) {
   st->swap_step = -1000;
   st->swap_module = -1;
   st->check_step = -1000;
+  st->bc_synced = 1;
   st->steps_done = -1;
   st->frozen_lo = -1;
   st->frozen_hi = -2;
@@ -1354,6 +1356,20 @@ void trl_model_bank_flip(int xing, int bank, int word, unsigned long long mask39
   trip_check(xing, 0);
   if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
   add_deposit(10 * ix(xing), bank, word, mask39, NULL, 1);
+}
+
+/* ---- second round of the phase rule: upsets while unlocked after a restart */
+
+/* The unlocked cycles are the rest of the forced crossing in the model's count; the flip is
+ * deposited on the first of them and the scrub (rows in turn) finds it there or in crossing 0. */
+void trl_model_bank_flip_unlocked(int bank, int word, unsigned long long mask39) {
+  ensure_ready();
+  if (model.locked || model.st.frozen_lo < 0) {
+    fprintf(stderr, "trl_model: unlocked flip outside an unlocked span after a restart, ignored\n");
+    return;
+  }
+  if (bank < 0 || bank > model.build.modules || word < 0 || word >= IMAGE_WORDS) return;
+  add_deposit(model.st.frozen_lo + 1, bank, word, mask39, NULL, 1);
 }
 
 /* ------------------------------------------------------------------ context store: events */
@@ -1723,7 +1739,8 @@ static void commit_transition(int k, int t) {
         to_loading(ERR_ABORT_UNCORR, k, t);
         return;
       }
-      if (k >= st->check_step + 3 && st->bc == 0 && !swap_blocked(t)) {
+      /* an orbit boundary: BC = 0, and a BCR since any phase restart */
+      if (k >= st->check_step + 3 && st->bc == 0 && st->bc_synced && !swap_blocked(t)) {
         int m = st->target;
         st->state = CS_SWAP;
         st->swap_step = k;
@@ -1866,6 +1883,7 @@ static void store_step(int k, int t) {
   int code = (model.fc[k % RING].tag == k) ? model.fc[k % RING].code : -1;
   if (code == FC_BCR) {
     st->bc = (int)cfg->bcr_value;
+    st->bc_synced = 1;
   } else if (k == model.epoch) {
     st->bc = 0;
   } else {
@@ -2795,6 +2813,8 @@ static void restart_at(int k, int phase, int forced) {
     st->copy_due[0] = st->copy_due[1] = -100;
   }
   if (st->redo_clear) st->eng.start = REDO_HOLD;
+  /* no orbit boundary until the first BCR after the relock */
+  st->bc_synced = 0;
   /* no step from the forced cycle's edge to the relocking strobe's */
   st->frozen_lo = t;
   st->frozen_hi = 10 * (k + 1);

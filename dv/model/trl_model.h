@@ -281,6 +281,15 @@ void trl_model_phase_upset(int xing, int phase, int value);
  * cycle of voter mismatch (trl_model_voter_mismatch). */
 void trl_model_train_force(int xing, int phase, int left);
 
+/* Second round of the phase rule. After any phase restart no crossing is an orbit boundary until
+ * a BCR is applied (the relocking strobe's own BCR counts); the first lock after reset counts as
+ * synchronized. */
+/* A flip of word in bank (0..N) given while unlocked after a restart, long enough for the scrub
+ * (rows read in turn while unlocked) to visit its row: corrected (one CORR_CNT count) or found
+ * uncorrectable (one UNCORR_CNT count) as while locked. At most one flip per bank and row per
+ * unlocked span (the model puts them all on one cycle). */
+void trl_model_bank_flip_unlocked(int bank, int word, unsigned long long mask39);
+
 /* Copies of a triplicated register differ on cycle (xing, phase): a single-copy upset given
  * right after that cycle is driven. VOTER_MISMATCH_CNT counts one per such cycle, whichever
  * units; a cycle given twice counts once (the last 8 cycles are remembered). ERR_STATUS.VOTER

@@ -1992,7 +1992,8 @@ static void test_phase_restart_ctx(void) {
             st_state(rd(3, 5, A_CTX_STATUS)) == S_ARMED && care_of(3, 5, A_CTX_STATUS) == ~0u,
         "phase restart in CHECKING: the pass again in crossing 0, result at step 1");
   cx_to(9);
-  check(trl_model_last_swap(&m) == 8 && m == 1, "phase restart in CHECKING: SWAP at the boundary");
+  check(trl_model_last_swap(&m) == -1,
+        "phase restart in CHECKING: BC(8) = 0 is no boundary before a BCR (no SWAP)");
   /* forced on (6, 5), after the pass: its result on the lost step 6 comes at step 0 */
   restart_commit(image, 1, 8);
   cx_to(6);
@@ -2134,7 +2135,8 @@ static void test_phase_restart(void) {
         "phase restart on phase 7: D as left by the frame allocated on (30, 6)");
   check(rd(2, 3, A_FRAME_ERR_CNT(2)) == 1, "phase restart: a missing beat before the forced phase counted");
 
-  /* a commit ARMED at the force: step 0 of the new lock has BC(0) = 0, so SWAP there */
+  /* a commit ARMED at the force, relocked by a BCR: BC(0) = BCR_VALUE 0 is a boundary (the BCR
+   * synchronizes at once), so SWAP at step 0 */
   net_t net;
   unsigned image[IMAGE_WORDS];
   small_net(&net);
@@ -2149,7 +2151,9 @@ static void test_phase_restart(void) {
   check(st_state(rd(9, 5, A_CTX_STATUS)) == S_ARMED, "phase restart: ARMED before the force");
   cx_to(10);
   trl_model_phase_restart(10, 3);
-  cx = -1;
+  trl_model_fc(0, 0xAA);
+  cx_drive(0);
+  cx = 0;
   int m = -1;
   check(st_state(rd(1, 5, A_CTX_STATUS)) == S_SWAP && trl_model_last_swap(&m) == 0 && m == 1,
         "phase restart in ARMED: SWAP at step 0 of the new lock");
@@ -2510,6 +2514,132 @@ static void test_phase_jump(void) {
   check(rd(6, 1, A_FC_STATUS) == 1 && rd(6, 2, A_WDOG_TRIP_CNT) == 0, "a write of the phase due: no jump");
 }
 
+/* ---- second round of the phase rule (Phase-jump review J4, J5, J7) */
+
+#define ROW_WORDS 18 /* words per context row */
+
+/* Relock after a restart with a BCR in crossing bcr_at of the new count (-1 none); the other
+ * strobes IDLE. Runs the model to crossing x. */
+static void relock_bcr_to(int bcr_at, int x) {
+  while (cx < x) {
+    cx++;
+    trl_model_fc(cx, cx == bcr_at ? 0xAA : 0xA5);
+    cx_drive(cx);
+  }
+}
+
+/* J5: a commit ARMED across a restart swaps only at the first orbit boundary after a BCR, or
+ * its watchdog returns it to LOADING. ORBIT_LEN 8, COMMIT step 4, ARMED at step 6, restart on
+ * (7, 3) before the boundary at 8. */
+static void test_relock_armed(void) {
+  unsigned image[IMAGE_WORDS];
+  net_t net;
+  int m = -1;
+  small_net(&net);
+  build_image(&net, image);
+  /* no BCR: BC(8) = 0 of the new count is no boundary; watchdog after ORBIT_LEN + 16 steps */
+  restart_commit(image, 1, 8);
+  cx_to(7);
+  trl_model_phase_restart(7, 3);
+  cx = -1;
+  relock_bcr_to(-1, 12);
+  unsigned armed = rd(12, 5, A_CTX_STATUS);
+  int swap = trl_model_last_swap(&m);
+  relock_bcr_to(-1, 30);
+  unsigned wd = rd(30, 5, A_CTX_STATUS);
+  check(st_state(armed) == S_ARMED && swap == -1 && st_state(wd) == S_LOADING &&
+            st_result(wd) == 0x20 && rd(30, 6, A_WDOG_LAST) == 1 && rd(30, 7, A_WDOG_TRIP_CNT) == 2,
+        "ARMED across a restart, no BCR: no SWAP at BC 0 of the new count, watchdog to LOADING");
+  /* BCR in crossing 5 with BCR_VALUE 3: BC(5) = 3, the first boundary is BC(10) = 0 */
+  restart_commit(image, 1, 8);
+  wr(5, 1, A_BCR_VALUE, 3);
+  cx_to(7);
+  trl_model_phase_restart(7, 3);
+  cx = -1;
+  relock_bcr_to(5, 9);
+  unsigned before = rd(9, 5, A_CTX_STATUS);
+  relock_bcr_to(5, 11);
+  swap = trl_model_last_swap(&m);
+  check(st_state(before) == S_ARMED && swap == 10 && m == 1,
+        "ARMED across a restart: SWAP at the first boundary after the BCR (step 10), not at 8");
+  /* a relocking BCR synchronizes at once: BC(0) = BCR_VALUE 0 is a boundary */
+  restart_commit(image, 1, 8);
+  cx_to(7);
+  trl_model_phase_restart(7, 3);
+  cx = -1;
+  relock_bcr_to(0, 2);
+  swap = trl_model_last_swap(&m);
+  check(swap == 0 && m == 1, "ARMED across a restart, relock on a BCR: SWAP at step 0");
+  /* the first lock after reset counts as synchronized: SWAP at BC(8) = 0 with no BCR */
+  restart_commit(image, 1, 8);
+  cx_to(9);
+  check(trl_model_last_swap(&m) == 8 && m == 1, "no restart: SWAP at BC(8) = 0 without a BCR");
+}
+
+/* J4: a check pass cut by a forced value on (5, 2)..(6, 1) (rows 0..9) is redone in crossing 0,
+ * result at step 1; the image fails on row 9 only (range: row 9 word 0 not zero; or an
+ * uncorrectable word in row 9), so a result taken before row 9 would pass or give CHECK_CRC. */
+static void test_relock_check(void) {
+  const int cut_xing[4] = {6, 6, 5, 5};
+  const int cut_phase[4] = {1, 0, 7, 2};
+  for (int kind = 0; kind < 2; kind++) {
+    for (int i = 0; i < 4; i++) {
+      unsigned image[IMAGE_WORDS];
+      memset(image, 0, sizeof(image));
+      if (kind == 0) image[ROW_WORDS * 9] = 1;  /* breaks the range check only */
+      restart_commit(image, 1, 8);
+      if (kind == 1) trl_model_bank_flip_at(3, 5, STAGING, ROW_WORDS * 9 + 5, 0x3ULL);
+      cx_to(cut_xing[i]);
+      trl_model_phase_restart(cut_xing[i], cut_phase[i]);
+      cx = -1;
+      unsigned v1 = rd(1, 5, A_CTX_STATUS);
+      unsigned v3 = rd(3, 5, A_CTX_STATUS);
+      int code = kind == 0 ? 0x12 : 0x10;
+      char what[120];
+      snprintf(what, sizeof(what), "check pass cut on (%d, %d), %s on row 9: redone, %s at step 1",
+               cut_xing[i], cut_phase[i], kind == 0 ? "range" : "ECC",
+               kind == 0 ? "CHECK_RANGE" : "CHECK_UNCORR");
+      check(st_state(v1) == S_CHECKING && (care_of(1, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED &&
+                st_state(v3) == S_LOADING && st_result(v3) == code &&
+                (care_of(3, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED &&
+                st_state(trl_model_ctx_status_at(0)) == S_CHECKING &&
+                st_state(trl_model_ctx_status_at(1)) == S_LOADING,
+            what);
+    }
+  }
+}
+
+/* J7: flips while unlocked after a restart (no strobe for thousands of cycles) are corrected by
+ * the scrub, one CORR_CNT count each (an uncorrectable one counted once in UNCORR_CNT); the
+ * words read corrected after the relock. */
+static void test_relock_scrub(void) {
+  unsigned image[IMAGE_WORDS];
+  net_t net;
+  small_net(&net);
+  build_image(&net, image);
+  cx_reset();
+  for (int b = 0; b < N4; b++) trl_model_bank_load(b, image);
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 0, 0);
+  cx_to(8);
+  trl_model_phase_restart(8, 6);
+  for (int b = 0; b < N4; b++) trl_model_bank_flip_unlocked(b, ROW_WORDS * (b + 2) + b, 1ULL << (b + 3));
+  trl_model_bank_flip_unlocked(1, ROW_WORDS * 9 + 17, 1ULL << 38);  /* a check bit */
+  trl_model_bank_flip_unlocked(STAGING, ROW_WORDS * 4 + 1, 0x6ULL);
+  cx = -1;
+  cx_to(6);
+  int ok = 1;
+  for (int b = 0; b < N4; b++) {
+    unsigned want = b == 1 ? 2u : 1u;
+    ok &= rd(6, b, A_CORR_CNT(b)) == want;
+    ok &= rd(6, 9, A_CTX_WIN(b, ROW_WORDS * (b + 2) + b)) == image[ROW_WORDS * (b + 2) + b];
+  }
+  check(ok, "flips while unlocked: corrected by the scrub, one CORR_CNT count per row");
+  unsigned status = rd(7, 1, A_ERR_STATUS);
+  check(rd(7, 2, A_UNCORR_CNT(STAGING)) == 1 && rd(7, 3, A_CORR_CNT(STAGING)) == 0 &&
+            ((status >> 4) & 1u) && rd(7, 4, A_MOD_STATE) == 0,
+        "uncorrectable staging word while unlocked: UNCORR_CNT once, ERR_STATUS.UNCORR, no quarantine");
+}
+
 int main(void) {
   test_crc();
   test_secded();
@@ -2543,6 +2673,9 @@ int main(void) {
   test_offphase_trip();
   test_offphase_noise();
   test_phase_jump();
+  test_relock_armed();
+  test_relock_check();
+  test_relock_scrub();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
