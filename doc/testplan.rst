@@ -344,6 +344,36 @@ relock_unlocked  both   phase-jump review case J1: three noise strobes (codes ou
                         every frame from crossing 6 of each lock against the model, the registers
                         of relock_upset and relock_offphase. In the list: small seed 1, large seed
                         101
+relock_lock      both   phase-jump review case J1: noise strobes (codes outside the table) on
+                        sender phase 5 of three crossings before the first lock and of every
+                        crossing after it, locked and unlocked; six restarts on phases 0, 3, 4, 7,
+                        9, 1 (forced values 10..15 and jumps of ``u_fc.u_phase`` and
+                        ``u_fc.u_phase_due``), the sender silent 1..2 crossings after two of them:
+                        each lock on the sender's strobe of the table, every frame from crossing 6
+                        against the model, WDOG_TRIP_CNT, FC_STATUS, FC_PHASE_ERR_CNT and
+                        FC_CODE_ERR_CNT as driven. In the list: small seeds 1, 2, large seed 101
+relock_armed     both   phase-jump review case J5: ORBIT_LEN 24, the sender's BCR once per orbit
+                        and IDLE otherwise; four commits ARMED and cut by a restart (forced value,
+                        jumps) at least two crossings before the sender's boundary: three swap at
+                        the sender's first BCR after the relock (one relocked by a BCR, SWAP at
+                        step 0), CTX_STATUS ARMED in that BCR's crossing, the bank equal to the
+                        image; the fourth without BCRs returns to LOADING with RESULT WATCHDOG
+                        (WDOG_LAST 1) and keeps the bank. In the list: small seeds 1, 2, large
+                        seed 101
+relock_check     both   phase-jump review case J4: eight check passes cut on rows 9 (its last,
+                        (k+2, 1)), 8, 5 and 0 by forced values and jumps, the image failing on row
+                        9 only: word 0 of row 9 not zero with the CRC right (CHECK_RANGE), then a
+                        two-bit flip in a staging row-9 word (CHECK_UNCORR); CTX_STATUS on (1, 4)
+                        CHECKING, the result LOADING with the code, ABORT, the bank kept. In the
+                        list: small seeds 1, 2, large seed 101
+relock_scrub     small  phase-jump review case J7: three restarts each followed by 4,100..5,000
+                        cycles without a strobe; six single-bit flips per span in distinct banks
+                        and rows (staging too), spread from the second unlocked cycle to 600
+                        cycles before the relock, and on the last span a two-bit flip in staging:
+                        before the relock every single-bit word reads clean in the array
+                        (``mem_q`` peek) and the two-bit one does not; after it CORR_CNT (sum 18),
+                        UNCORR_CNT, ERR_STATUS.UNCORR, MOD_STATE, the words and every frame from
+                        crossing 6 against the model. In the list: small seed 1
 random_wide      both   random with the WIDE context in every bank; figure: share of latents >= 32
                         and the histogram in quarters of 0..63 (every latent of the packets sent,
                         from the model); fails if none reaches 48..63
@@ -667,7 +697,9 @@ accuracy                                   backdoor    bulk calibration (48 CAL 
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
 relock_offphase, relock_upset,                         and timed to the cut work
-relock_jump, relock_noise, relock_unlocked
+relock_jump, relock_noise, relock_unlocked,
+relock_lock, relock_armed, relock_check,
+relock_scrub
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

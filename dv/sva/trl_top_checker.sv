@@ -24,7 +24,7 @@ module trl_top_checker
     input logic [    DATA_BITS-1:0]                reg_req_wdata_i,
     input logic                                    reg_rsp_valid_i,
     input logic                                    reg_rsp_ok_i,
-    // a phase forced outside 0..9 (watchdog forcing): the lock drops, the next strobe relocks
+    // a forced value (watchdog forcing): the lock drops, the next strobe of the table relocks
     input logic                                    phase_restart_i
 );
   localparam int unsigned RST_SYNC_CYCLES = 2;
@@ -61,6 +61,7 @@ module trl_top_checker
   logic                       settled;
   logic                       locked_q;
   logic                       lock_now;
+  logic                       table_strobe;
   logic [     PHASE_BITS-1:0] phase_q;  // phase of the present cycle once locked
   logic [      XING_BITS-1:0] xing_q;  // crossing of the present cycle once locked
   logic                       xing_ge6_q;  // crossing >= LATENCY_XINGS
@@ -77,7 +78,9 @@ module trl_top_checker
     end
   end
   assign settled = rst_ni && (&rst_sr_q);
-  assign lock_now = settled && !locked_q && fc_strobe_i && !phase_restart_i;
+  // only a strobe with a code of the table locks (Timing, Phase and crossings)
+  assign table_strobe = fc_strobe_i && classify(fc_strobe_i, fc_code_i) != 3'(CodeInvalid);
+  assign lock_now = settled && !locked_q && table_strobe && !phase_restart_i;
   assign phase_now = locked_q ? phase_q : '0;
   assign xing_start = lock_now || (locked_q && phase_q == 0);
 

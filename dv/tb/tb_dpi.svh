@@ -95,6 +95,11 @@ import "DPI-C" function void trl_model_bank_flip_at(
   input int word,
   input longint unsigned mask39
 );
+import "DPI-C" function void trl_model_bank_flip_unlocked(
+  input int bank,
+  input int word,
+  input longint unsigned mask39
+);
 import "DPI-C" function int unsigned trl_model_read_care(
   input int xing,
   input int phase,

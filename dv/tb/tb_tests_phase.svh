@@ -112,6 +112,7 @@ task automatic test_phase_restart();
       for (int x = xing; x <= xing + 12; x++) fc_sched[x] = FC_IDLE;
       commit_at(m, xing + 2, k, j);
       k_force = k + 4 + lcg_range(rng, 0, 2);
+      code = FC_BCR;  // no orbit boundary after a restart until a BCR: this one, at once
     end else if (n == RESTART_IN_CLEAR) begin
       // staging not read (IDLE, no target); CLEAR N at step s writes its rows in crossing s + 1
       make_image(32'h3700, -1, img);
@@ -127,7 +128,7 @@ task automatic test_phase_restart();
     if (cycle - forced_cycle > worst_cycles) worst_cycles = cycle - forced_cycle;
     if ((cycle - forced_cycle + 9) / CYCLES_PER_XING > worst_xings)
       worst_xings = int'((cycle - forced_cycle + 9) / CYCLES_PER_XING);
-    // the commit kept: SWAP at step 0 of the new lock (BC(0) = 0), then to IDLE
+    // the commit kept: SWAP at step 0 of the new lock (the relocking BCR, BC(0) = 0), then to IDLE
     if (n == RESTART_IN_COMMIT) commit_finish(m, k, 0, CTX_RESULT_COMMITTED, "phase_restart commit");
     run_xings(lcg_range(rng, 2, 30));
     if (n == RESTART_IN_CLEAR) begin
@@ -193,6 +194,13 @@ function automatic int cut_cycle(input int lo, input int hi);
   return lcg_range(rng, lo, hi);
 endfunction
 
+// The relocking strobe is a BCR: after a restart no crossing is an orbit boundary until one
+// (Timing, Phase restart), so an ARMED commit swaps on the new count's boundaries. The drawn code
+// is dropped, the draw kept for the same stream.
+function automatic int cut_relock_code(input int drawn);
+  return int'(FC_BCR);
+endfunction
+
 // Jump n on (k, p) to a drawn value past the phase due (forward) or before it, in u_phase or
 // u_phase_due: over restart_ctx's order of kinds, each kind gets both directions and both
 // registers in two rounds. Relock by a drawn code after a drawn gap.
@@ -207,8 +215,8 @@ task automatic cut_jump_restart(input int n, input int k, input int p, output lo
   jump_reg = (n / 4 + n / 2) % 2;
   cut_jumps_forward += int'(forward);
   cut_jumps_due += jump_reg;
-  phase_restart_once(n, k, p, v, lcg_range(rng, 0, 35), codes[lcg_range(rng, 0, 3)], forced_cycle,
-                     jump_reg);
+  phase_restart_once(n, k, p, v, lcg_range(rng, 0, 35),
+                     cut_relock_code(codes[lcg_range(rng, 0, 3)]), forced_cycle, jump_reg);
 endtask
 
 // Restart n forced on cycle c; with cut_miss, module mm's arrival of that crossing misses beats
@@ -242,8 +250,8 @@ task automatic cut_restart(input int n, input int c, output int mm);
   if (cut_jump) cut_jump_restart(n, k, p, forced_cycle);
   else
     phase_restart_once(n, k, p, 10 + lcg_range(rng, 0, 5), lcg_range(rng, 0, 35),
-                       codes[lcg_range(rng, 0, 3)], forced_cycle);
-  orb_b0 = 0;  // BC(0) = 0 at the new lock (BCR_VALUE 0), no BCR after it
+                       cut_relock_code(codes[lcg_range(rng, 0, 3)]), forced_cycle);
+  orb_b0 = 0;  // BC(0) = 0 at the new lock (a relocking BCR, BCR_VALUE 0), no BCR after it
   orb_len = CUT_ORBIT;
 endtask
 

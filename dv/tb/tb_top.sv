@@ -1306,6 +1306,7 @@ module tb_top;
 `ifndef TB_TOP_NETLIST
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
   `include "tb_tests_relock.svh"  // writes trl_fc's phase copies
+  `include "tb_tests_relock2.svh"  // writes trl_fc's phase copies, peeks bank words
 `endif
 `endif
   `include "tb_tests_cover.svh"
@@ -1364,6 +1365,7 @@ module tb_top;
              test_name == "relock_jump" || test_name == "relock_noise" ||
              test_name == "relock_unlocked")
       run_relock_test(test_name);  // in tb_tests_relock.svh
+    else if (relock2_test_known(test_name)) run_relock2_test(test_name);  // in tb_tests_relock2.svh
 `endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
