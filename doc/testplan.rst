@@ -259,8 +259,9 @@ phase_restart    both   six restarts under mixed traffic, modules 0 and N-1 satu
                         commands with LINK_RESET: two copies of ``u_fc.u_phase`` written to 10..15
                         on phase n or n + 5 of restart n (n = 0..5), relock 1..36 cycles later
                         with IDLE, BCR, RESYNC or TEST; the model told at the forced cycle
-                        (``trl_model_phase_restart``). Restart 2 with a commit ARMED (SWAP at step
-                        0 of the new lock, then to IDLE, COMMITTED), restart 4 in the row crossing
+                        (``trl_model_phase_restart``). Restart 2 with a commit ARMED, relocked by a
+                        BCR (SWAP at step 0 of the new lock, then to IDLE, COMMITTED; no orbit
+                        boundary after a restart until a BCR), restart 4 in the row crossing
                         of a staging CLEAR (CLEAR_DONE, every staging word read 0). Outputs open on
                         the forced cycle and 3 after, then 0 until crossing 6, from there every
                         frame against the model; after each, WDOG_LAST 4, WDOG_TRIP_CNT n,
@@ -272,7 +273,8 @@ phase_restart    both   six restarts under mixed traffic, modules 0 and N-1 satu
 restart_ctx      both   twice each: a commit cut in CHECKING (COMMIT's edge to the result's), SWAP,
                         COPY, RETURN (half in the zeroing crossing) and a module clear cut in its
                         wait and in its rows (Timing, Phase restart, cut work), forced cycle drawn
-                        in the state's cycles, ORBIT_LEN 8 and no BCR. After each relock CTX_STATUS
+                        in the state's cycles, ORBIT_LEN 8, the relocking strobe a BCR and no BCR
+                        after it. After each relock CTX_STATUS
                         and a word of the bank at work read in every crossing up to 8 (6 for a
                         clear), then the commit polled to IDLE or the clear to CLEAR_DONE, all 180
                         words of the target and staging (or of the cleared bank), ERR_CODE and
