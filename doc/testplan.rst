@@ -259,9 +259,9 @@ phase_restart    both   six restarts under mixed traffic, modules 0 and N-1 satu
                         commands with LINK_RESET: two copies of ``u_fc.u_phase`` written to 10..15
                         on phase n or n + 5 of restart n (n = 0..5), relock 1..36 cycles later
                         with IDLE, BCR, RESYNC or TEST; the model told at the forced cycle
-                        (``trl_model_phase_restart``). Restart 2 with a commit ARMED (no orbit
-                        boundary after a restart until a BCR: SWAP at the relock's BCR or at one
-                        sent in crossing 2, then to IDLE, COMMITTED), restart 4 in the row crossing
+                        (``trl_model_phase_restart``). Restart 2 with a commit ARMED, relocked by a
+                        BCR (SWAP at step 0 of the new lock, then to IDLE, COMMITTED; no orbit
+                        boundary after a restart until a BCR), restart 4 in the row crossing
                         of a staging CLEAR (CLEAR_DONE, every staging word read 0). Outputs open on
                         the forced cycle and 3 after, then 0 until crossing 6, from there every
                         frame against the model; after each, WDOG_LAST 4, WDOG_TRIP_CNT n,
@@ -273,16 +273,16 @@ phase_restart    both   six restarts under mixed traffic, modules 0 and N-1 satu
 restart_ctx      both   twice each: a commit cut in CHECKING (COMMIT's edge to the result's), SWAP,
                         COPY, RETURN (half in the zeroing crossing) and a module clear cut in its
                         wait and in its rows (Timing, Phase restart, cut work), forced cycle drawn
-                        in the state's cycles, ORBIT_LEN 8 and no BCR but one in crossing 8 of
-                        each new lock (no orbit boundary after a restart until a BCR). After each
-                        relock CTX_STATUS and a word of the bank at work read in every crossing up
-                        to 8 (6 for a clear), then the commit polled to IDLE or the clear to
-                        CLEAR_DONE, all 180 words of the target and staging (or of the cleared
-                        bank), ERR_CODE and STAGE_CRC: every read and every frame from crossing
-                        6 of each new lock against the model; RESULT COMMITTED (CHECKING: SWAP
-                        at step 8 of the new lock), CLEAR_DONE with CLEAR_BANK, the words and
-                        the watchdog registers against the specification. In the list: small
-                        seeds 1..3 (3 a known failure), large seed 101
+                        in the state's cycles, ORBIT_LEN 8, the relocking strobe a BCR and no BCR
+                        after it. After each relock CTX_STATUS
+                        and a word of the bank at work read in every crossing up to 8 (6 for a
+                        clear), then the commit polled to IDLE or the clear to CLEAR_DONE, all 180
+                        words of the target and staging (or of the cleared bank), ERR_CODE and
+                        STAGE_CRC: every read and every frame from crossing 6 of each new lock
+                        against the model; RESULT COMMITTED (CHECKING: SWAP at step 8 of the new
+                        lock), CLEAR_DONE with CLEAR_BANK, the words and the watchdog registers
+                        against the specification. In the list: small seeds 1..3 (3 a known
+                        failure), large seed 101
 restart_miss     both   restart_ctx with one module's arrival missing beats in each cut crossing not
                         forced on phase 0: FRAME_ERR_CNT against the specification (counted when a
                         beat before the forced cycle is missing) and the model. In the list: small
@@ -346,6 +346,36 @@ relock_unlocked  both   phase-jump review case J1: three noise strobes (codes ou
                         every frame from crossing 6 of each lock against the model, the registers
                         of relock_upset and relock_offphase. In the list: small seed 1, large seed
                         101
+relock_lock      both   phase-jump review case J1: noise strobes (codes outside the table) on
+                        sender phase 5 of three crossings before the first lock and of every
+                        crossing after it, locked and unlocked; six restarts on phases 0, 3, 4, 7,
+                        9, 1 (forced values 10..15 and jumps of ``u_fc.u_phase`` and
+                        ``u_fc.u_phase_due``), the sender silent 1..2 crossings after two of them:
+                        each lock on the sender's strobe of the table, every frame from crossing 6
+                        against the model, WDOG_TRIP_CNT, FC_STATUS, FC_PHASE_ERR_CNT and
+                        FC_CODE_ERR_CNT as driven. In the list: small seeds 1, 2, large seed 101
+relock_armed     both   phase-jump review case J5: ORBIT_LEN 24, the sender's BCR once per orbit
+                        and IDLE otherwise; four commits ARMED and cut by a restart (forced value,
+                        jumps) at least two crossings before the sender's boundary: three swap at
+                        the sender's first BCR after the relock (one relocked by a BCR, SWAP at
+                        step 0), CTX_STATUS ARMED in that BCR's crossing, the bank equal to the
+                        image; the fourth without BCRs returns to LOADING with RESULT WATCHDOG
+                        (WDOG_LAST 1) and keeps the bank. In the list: small seeds 1, 2, large
+                        seed 101
+relock_check     both   phase-jump review case J4: eight check passes cut on rows 9 (its last,
+                        (k+2, 1)), 8, 5 and 0 by forced values and jumps, the image failing on row
+                        9 only: word 0 of row 9 not zero with the CRC right (CHECK_RANGE), then a
+                        two-bit flip in a staging row-9 word (CHECK_UNCORR); CTX_STATUS on (1, 4)
+                        CHECKING, the result LOADING with the code, ABORT, the bank kept. In the
+                        list: small seeds 1, 2, large seed 101
+relock_scrub     small  phase-jump review case J7: three restarts each followed by 4,100..5,000
+                        cycles without a strobe; six single-bit flips per span in distinct banks
+                        and rows (staging too), spread from the second unlocked cycle to 600
+                        cycles before the relock, and on the last span a two-bit flip in staging:
+                        before the relock every single-bit word reads clean in the array
+                        (``mem_q`` peek) and the two-bit one does not; after it CORR_CNT (sum 18),
+                        UNCORR_CNT, ERR_STATUS.UNCORR, MOD_STATE, the words and every frame from
+                        crossing 6 against the model. In the list: small seed 1
 random_wide      both   random with the WIDE context in every bank; figure: share of latents >= 32
                         and the histogram in quarters of 0..63 (every latent of the packets sent,
                         from the model); fails if none reaches 48..63
@@ -669,7 +699,9 @@ accuracy                                   backdoor    bulk calibration (48 CAL 
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
 relock_offphase, relock_upset,                         and timed to the cut work
-relock_jump, relock_noise, relock_unlocked
+relock_jump, relock_noise, relock_unlocked,
+relock_lock, relock_armed, relock_check,
+relock_scrub
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on
