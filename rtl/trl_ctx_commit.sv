@@ -144,10 +144,11 @@ module trl_ctx_commit
   logic                                  clr_cmd;
   logic          [    BANK_IDX_BITS-1:0] clr_bank;
   logic                                  check_done;
+  logic                                  pass_cut;
   logic          [                  7:0] check_code;
   logic                                  swap_block;
   logic                                  apply;
-  logic          [                  8:0] mismatch;
+  logic          [                  9:0] mismatch;
   logic          [      CTX_OP_BITS-1:0] req_op;
   logic          [     CTX_ARG_BITS-1:0] req_arg;
   logic                                  busy_now;
@@ -457,10 +458,41 @@ module trl_ctx_commit
     end
   end
 
+  // Phase restart (Timing, Phase restart, cut work). The lock drops on the cycle after the forced
+  // value F, so open_i falls on F + 1. A check pass cut on or before its last row, (k+2, 1), gives
+  // its result at step 1 of the new lock, as the pass again in crossing 0 would:
+  //   F in crossing k+1 or on (k+2, 0)  step k+1 not made, the count is still 0
+  //   F on (k+2, 1), after step k+1     the count restarts, else the result comes at step 0
+  //   F after (k+2, 1)                  not cut: the count stands, the result at step 0
+  typedef struct packed {
+    logic open;
+    logic step_1;  // step_i one cycle ago
+    logic step_2;  // two cycles ago: on F + 1, the step edge right before F
+  } cut_hist_t;
+
+  cut_hist_t cut_hist_d;
+  cut_hist_t cut_hist_q;
+
+  assign cut_hist_d = '{open: open_i, step_1: step_i, step_2: cut_hist_q.step_1};
+
+  trl_tmr_reg #(
+      .WIDTH($bits(cut_hist_t))
+  ) u_cut_hist (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (cut_hist_d),
+      .q_o       (cut_hist_q),
+      .mismatch_o(mismatch[9])
+  );
+
+  assign pass_cut = cut_hist_q.open && !open_i && cut_hist_q.step_2 && (st_q == CS_CHECKING)
+      && flags_q.chk_run;
+
   // Steps since entering CHECKING, ARMED or SWAP; 0 in IDLE and LOADING.
   always_comb begin
     cnt_d = cnt_q;
-    if ((state_class(st_d) == 2'd0) || (step_i && moved)) begin
+    if ((state_class(st_d) == 2'd0) || (step_i && moved) || pass_cut) begin
       cnt_d = '0;
     end else if (step_i) begin
       cnt_d = (state_class(st_d) != state_class(st_q)) ? '0 : n_step;
