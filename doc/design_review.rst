@@ -337,8 +337,9 @@ a code of the table.
      - serious
      - Only a strobe with a code of the table locks, after reset and at every relock (Timing,
        Phase and crossings).
-     - ``small/relock_noise``, ``large/relock_noise`` (noise before the lock and after
-       restarts)
+     - ``small/relock_lock``, ``large/relock_lock`` (noise on one phase every crossing, six
+       restarts); ``small/relock_unlocked``, ``large/relock_unlocked`` (noise on the unlocked
+       cycles after reset and before each relock)
    * - J2
      - Command-only sender (a BCR an orbit) and random-code noise on one phase every crossing:
        table-coded noise (6 codes in 256) builds a run of four, the block relocks on the noise
@@ -359,8 +360,12 @@ a code of the table.
      - A check pass cut on its last row: "counting only steps made" puts the result at step 0
        of the new lock, before the redone pass reads row 9; the cut-work table says step 1.
      - serious (text)
-     - The commit row of the cut-work table defers to the check-pass row (result at step 1).
-     - ``small/relock_jump``, ``large/relock_jump`` (check passes cut on several rows)
+     - The commit row of the cut-work table defers to the check-pass row (result at step 1);
+       the commit FSM restarts its step count when the lock drops in CHECKING right after a
+       step edge (the result then comes at step 1, from the cut pass, all of whose rows were
+       read before the forced value; the pass itself is not run again).
+     - ``small/relock_check``, ``large/relock_check`` (cuts on rows 9, 8, 5, 0; images failing
+       on row 9 only); ``large/restart_ctx`` seed 101
    * - J5
      - A commit ARMED across a restart swaps at the relock, whose BC(0) = 0 counts as an orbit
        boundary, thousands of crossings before the sender's boundary.
@@ -380,11 +385,13 @@ a code of the table.
      - minor
      - Stated as built: before the lock and while unlocked the rows are read in turn (Scrub and
        upsets).
-     - ``small/relock_scrub``
+     - ``small/relock_scrub`` (over 4,100 unlocked cycles with flips; the bank array read by
+       backdoor before the relock)
    * - J8
      - "Loads the same next value" allows one next-value net for counter and shadow: a
        transient there slips all six copies alike and no jump is seen.
      - minor
      - The shadow takes the phase due after its own voted value, its own next-value logic
        (Phase restart).
-     - trl_fc's bound checker (``a_phase_due``); ``small/relock_upset`` (shadow jumps)
+     - trl_fc's bound checker (``a_phase_step``: a planted shared next-value net fires it);
+       ``small/relock_upset`` (shadow jumps)

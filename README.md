@@ -95,7 +95,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
 | CI time | 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
-| layout | 12 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more; trl_in_module routed, hold -2.9 ps at BC (a miss, first attempt); trl_mac_l2, trl_regarray, trl_ctx_acc, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c (trl_pack_lane 1b446e5) |
+| layout | 14 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_in_module's second attempt: +756.5 / +1485.8 ps, hold +7.7 ps); trl_mac_l2, trl_regarray, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module) (trl_pack_lane 1b446e5) |
 | netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt (trl_i2c_target, trl_health and trl_pack weak); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a; bench 200c17b (a0ee9a9 for trl_health's upsets) |
 
 ## Known issues
@@ -104,13 +104,15 @@ Release 1.0 is not made: its gate is not met (layout of every block, the full-si
 timing, the whole-top netlist smoke).
 
 Not yet built or not yet run:
-- `make pnr`: twelve small blocks routed clean (Sign-off figures, Place and route), three of them
-  (trl_ctx_clear, trl_ctx_commit, trl_health) of the RTL before later fixes in those units;
-  trl_in_module routed with hold -2.9 ps at BC (first attempt, a flop into the ring RAM's read
-  address; the repair margin is now 20 ps, the second attempt queued, not run);
-  trl_ctx_acc, trl_regfile_read, trl_regarray queued, trl_mac_l2 not attempted. Logic in no row: trl_ctx's own 35,395 cells (the SECDED decoders, write ports, view
-  multiplexers), the register file's own logic and its other 28 fields (9,538 cells), trl_top's
-  joins and reset tree; the whole top and the large trl_pack and trl_fmt are not rows.
+- `make pnr`: fourteen small blocks routed clean (Sign-off figures, Place and route), most of
+  them of the RTL before later changes in their units (trl_fc, trl_ctx_clear, trl_ctx_commit,
+  trl_pack, trl_pack_lane, trl_mac_l1 changed this landing; trl_health, register file earlier);
+  trl_in_module clean on its second attempt; trl_regarray's run (zero hold margin) not finished
+  at this landing; trl_regfile_read stopped in its synthesis to free the machine for
+  trl_in_module (not routed); trl_mac_l2 (57 k cells) not attempted. Logic in no row: trl_ctx's
+  own 35,395 cells (the SECDED decoders, write ports, view multiplexers), the register file's own
+  logic and its other 28 fields (9,538 cells), trl_top's joins and reset tree; the whole top and
+  the large trl_pack and trl_fmt are not rows.
 - Full-size top (RTL 80a0b72): data-path WNS -1,187.0 ps at WC after synthesis (`make -C syn
   synth-datapath`), on the phase decode's unbuffered fan-out from trl_fc into every trl_in module;
   not placed, so the figure after buffering is not known. The RTL answer is built (each
@@ -176,11 +178,15 @@ Weaknesses found:
   see the cycle (0, 0) the specification names): a two-bit flip put into that row while
   unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
-- Phase upset inside 0..9: `relock_upset` runs it with zero inputs and IDLE commands from nine
-  crossings before the upset and a RESYNC relock, since the specification leaves the packer's D
-  and s open until the relock (Timing, Phase restart), and turns the bound checkers off from the
-  upset to the relock; no upset shown on phase 0 is run.
-- Single-copy pipeline flops (trl_in, trl_fmt valid bits, trl_health events and its two
+- Phase jumps and restarts: a check pass cut on its last row's cycle gives its result at step 1
+  of the new lock from the cut pass (all its rows were read before the forced value), not from a
+  pass run again as the cut-work table words it; the specification's rows (0, 2)..(1, 1) of
+  that pass are not checked against trl_ctx's first rows after a relock. A transient on trl_fc's
+  voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
+  with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
+  cycles, over the unlocked span (one flip per bank and row in each span).
+- Single-copy pipeline flops (trl_in with its decode select and pattern load, trl_mac's per-lane
+  phase copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events and its two
   mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
   read snapshot, trl_in's cut-arrival flop and each module's read, decode and load copies of the
   phase control): an upset spoils one frame, count, deficit update
