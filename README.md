@@ -115,10 +115,11 @@ Not yet built or not yet run:
   the large trl_pack and trl_fmt are not rows.
 - Full-size top (RTL 80a0b72): data-path WNS -1,187.0 ps at WC after synthesis (`make -C syn
   synth-datapath`), on the phase decode's unbuffered fan-out from trl_fc into every trl_in module;
-  not placed, so the figure after buffering is not known. The RTL answer is built (each
-  trl_in_module registers its own copy of the phase control, e83f38b) and the full-size top is not
-  synthesized again, so the figure is of the RTL without it. Area script only (the speed script
-  did not finish).
+  not placed, so the figure after buffering is not known. The RTL answer is built (per-instance
+  copies of the phase control in trl_in, trl_mac, trl_ctx and trl_pack, below) and the full-size
+  top is not synthesized again (about three hours alone on the machine; this landing's machine
+  time went to layout rows), so the figure is of the RTL without it. Area script only (the speed
+  script did not finish).
 - Phase control: every trl_in module, trl_mac_l1 and trl_mac_l2 instance, context bank (read
   row) and packer lane now registers its own copy, decoded from the next phase (loads counted by
   Yosys on the small build in the Sign-off figures, Synthesis); not measured at full size. Still
