@@ -38,13 +38,24 @@ neither hit nor excluded.
    SWAP unreachable without a passing check; the packer's guarantee and no lost or duplicated packet (3 modules) | proved unbounded, every frame (Formal) | ``make formal``
    no reset needed after a transient: a phase forced outside 0..9 | ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
 
-``make test-long`` (outside CI; the large build's runs through the I2C pins), commit 5dcd56a
-(before this landing's RTL fixes), nice 19 beside the other work: **3 of 3 passed**, 6,684 s of
-simulator CPU. ``i2c_ops`` (2,476 s of CPU): ctx_stage, COMMIT 5 requested in crossing 212,145,
-SWAP at aligned crossing 212,159, 799 bytes on the pins; ``i2c_ops_clear`` (2,237 s): 761 bytes;
-``i2c_regs`` (1,972 s): 695 bytes; every frame against the model.
+``make test-long`` (outside CI; the large build's runs through the I2C pins), RTL of c8ba35b (not
+this landing's), nice 10 beside the other work: **3 of 3 passed**, 4,813 s of simulator CPU.
+``i2c_ops`` (1,727 s of CPU), ``i2c_ops_clear`` (1,633 s, 761 bytes on the pins, 209,433 frames),
+``i2c_regs`` (1,454 s, 695 bytes, 194,464 frames); every frame against the model.
 
-Found by new tests of this landing and fixed where the specification put the fault:
+Found by this landing's new tests and fixed where the specification put the fault:
+``relock_jump`` (trl_ctx_clear: a clear cut by a restart ran on through the unlocked cycles and
+read done in crossing 0 of the new lock; it now writes nothing on the forced edge, row 0 while
+unlocked and rows 1..9 in crossing 0), ``relock_unlocked`` (the top checker's own lock took any
+strobe), ``relock_check`` and ``large/restart_ctx`` seed 101 (trl_ctx_commit: a check pass cut on
+its last row's cycle gave its result at step 0 of the new lock; its step count now restarts
+there). The restart tests (``phase_restart``, ``restart_ctx``, ``restart_miss``) follow the new
+orbit-boundary rule: a commit ARMED across a restart swaps only after a BCR, so they relock on a
+BCR. The phase-jump rule (Design review, Phase-jump review) is tested by ``relock_upset`` (jumps of
+counter and shadow under traffic, one on phase 0), ``relock_jump``, ``relock_noise``,
+``relock_lock``, ``relock_unlocked``, ``relock_armed``, ``relock_check`` and ``relock_scrub``.
+
+Found by the earlier landing's new tests and fixed where the specification put the fault:
 ``voter_cycles`` (trl_health: VOTER_MISMATCH_CNT counted the cycle a unit's report arrived, 2 to 5
 cycles after the upset by unit; the reports now arrive aligned, 4 cycles after it, so it counts
 the cycles in which copies differ), ``restart_ctx`` (trl_ctx_clear: a module clear's wait counted
@@ -63,7 +74,7 @@ planted copy fault, one bit wrong in a word of each row or a row not copied, sti
 New directed tests hit the last open cover bins (``ctx_cov_bcr_clear``, ``ctx_cov_corr_test``,
 ``i2c_cover``, ``i2c_wdog_high``, the unit I2C bench's ``broken`` part).
 
-Found by the previous landing's new tests and fixed: ``large/ctx_read_refused`` (model: ERR_CODE
+Found by the landing before and fixed: ``large/ctx_read_refused`` (model: ERR_CODE
 and ERR_STATUS.REG clears act at once), ``ctx_cov_poison`` (model: POISON_SWAPPED recorded when
 seen), ``cover_walk`` (model: row 8's parameter word is in both views), ``phase_restart`` small
 (trl_fc: a strobe judged by the phase shown on the next cycle) and large (trl_pack: a descriptor
