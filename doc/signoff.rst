@@ -36,7 +36,7 @@ neither hit nor excluded.
    operator calls through the pins: ctx_stage (720-byte image, STAGE_CRC), ctx_commit at-orbit, ctx_quarantine, ctx_clear with every word read back as zero | small build: SWAP at the model's crossing, RESULT COMMITTED; CLEAR_DONE, every word read 0; 220,238 and 209,410 frames, 0 mismatches (799 and 761 bytes on the pins) | ``make test`` (``small/i2c_ops``, ``small/i2c_ops_clear``)
    a write to a reserved address or a locked context is refused with NACK and a sticky code; I2C events (partial words, time-out) in ERR_CODE and ERR_STATUS | against the model, through the pins; refused context-window reads answered with their code (small build) | ``make test`` (``i2c_regs``, ``i2c_partial``, ``i2c_wdog``, ``ctx_read_refused``, ``ctx_read_reserved``); ``unit_i2c``
    SWAP unreachable without a passing check; the packer's guarantee and no lost or duplicated packet (3 modules) | proved unbounded, every frame (Formal) | ``make formal``
-   no reset needed after a transient: a phase forced outside 0..9 | ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
+   no reset needed after a transient: a phase forced outside 0..9 or a jump of the phase counter or its shadow | ``relock_upset``, ``relock_jump``: jumps of either register under traffic and inside a check pass, a COPY, a clear and RETURN's zeroing, every cleared or copied word read back; ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``relock_upset``, ``relock_jump``, ``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
 
 ``make test-long`` (outside CI; the large build's runs through the I2C pins), RTL of c8ba35b (not
 this landing's), nice 10 beside the other work: **3 of 3 passed**, 4,813 s of simulator CPU.
