@@ -89,7 +89,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 
 | figure | measured | make target, commit |
 |---|---|---|
-| tests | this landing (7e56c0c, clean clone): lint and elab clean on both builds, `model-test` 393 of 393, unit benches passed, the top-level list not finished at the landing (its first 12 runs, the longest, passed); earlier, c8ba35b, **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
+| tests | this landing (7e56c0c, clean clone): lint and elab clean on both builds, `model-test` 393 of 393, unit benches 15 of 15, the top-level list not finished at the landing (its first 12 runs, the longest, passed); earlier, c8ba35b, **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
 | coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
 | formal | 15 of 15 PASS, 667 s (on the loaded machine); the two long proofs PASS, 72 s and 220 s | `make formal`, 7e56c0c; `make formal-ctx-long`, RTL of 225003e |
 | mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
