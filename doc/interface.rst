@@ -178,13 +178,17 @@ arrival of the cut crossing    beats before the forced cycle as usual (a missing
 commit FSM in any state, a     the steps go on: each entry of the Commit timing table, and a
 module clear's wait            module clear's start s >= u + 4, comes its number of steps after
                                the last, counting only steps made (a cut check pass: next row)
-CHECKING, on or before the     the pass again in crossing 0: rows presented (0, 2)..(1, 1),
-pass's last row                result at step 1
+CHECKING, before the pass's    the pass again in crossing 0: rows presented (0, 2)..(1, 1),
+last row                       result at step 1
+CHECKING, on the cycle of its  the pass is complete (every row was read): its result at step 1
+last row (k+2, 1)
 COPY, on or before its last    the copy again in crossing 0: staging rows presented
 row's write                    (0, 1)..(1, 0), each written a cycle later
 a clear with rows written and  all ten rows again in crossing 0, row r at the end of (0, r);
 not done (CLEAR b, the STAGE   CLEAR_BUSY until then, CLEAR_DONE from (1, 0)
 or RETURN zeroing)
+a CTX_CMD accepted and its     applied at step 0 of the new lock; a CTX_CMD requested in
+step cut                       crossing 0 of the new lock is refused (CMD_REFUSED)
 =============================  =================================================================
 
 Outputs until the bound: the lane frame being sent is cut; ``lane_data_o`` and ``lane_sof_o`` are
