@@ -377,8 +377,14 @@ a code of the table.
      - A context write committed before a forced value whose step is cut: applied at step 0 of
        the new lock or dropped is not stated; a write in crossing 0 could meet it at step 0.
      - minor
-     - None yet; tests place no context write within a crossing of a forced value. Listed in
-       the README.
+     - A CTX_CMD request is refused (CMD_REFUSED) while a committed command waits for a step
+       other than this cycle's: one committed before the forced value, or pending then and
+       committed on the next cycle, is held to step 0 of the new lock and no request in
+       crossing 0 can overwrite it (Phase restart); nor can one on a forced value that falls
+       on the step's cycle (k+1, 0), which the table does not name. In locked running a
+       command waits only on its step's cycle, so no other acceptance changes. trl_ctx_commit's bound checker: a
+       committed command is never overwritten before its step, the command applied at a step
+       is the one committed last.
      - not run
    * - J7
      - The scrub while unlocked (phase 0) is not stated: one row only would be visited.

@@ -152,6 +152,7 @@ module trl_ctx_commit
   logic          [      CTX_OP_BITS-1:0] req_op;
   logic          [     CTX_ARG_BITS-1:0] req_arg;
   logic                                  busy_now;
+  logic                                  cmd_waiting;
   logic                                  zero_start;
 
   assign apply = step_i && cmd_q.valid;
@@ -278,6 +279,11 @@ module trl_ctx_commit
   assign unused_cmd_bits = ^{cmd_req_i, wr_data_i[CTX_ARG_LSB-1:CTX_OP_BITS]};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A committed command whose step a phase restart cut waits for step 0 of the new lock; a request
+  // before that step would commit over it (Phase restart, cut work). Locked running never waits:
+  // a command commits at the end of phase 9 and cmd_q is valid only on its step's cycle.
+  assign cmd_waiting = cmd_q.valid && !step_i;
+
   always_comb begin
     cmd_ok_o = 1'b0;
     unique case (req_op)
@@ -303,7 +309,7 @@ module trl_ctx_commit
       end
       default: cmd_ok_o = 1'b0;
     endcase
-    cmd_ok_o = cmd_ok_o && open_i;
+    cmd_ok_o = cmd_ok_o && open_i && !cmd_waiting;
   end
 
   assign stage_open_o = open_i && (st_c == CS_LOADING) && !busy_now;
@@ -328,7 +334,7 @@ module trl_ctx_commit
 
   assign swap_block = accept_q.swap_block || (cmd_accept_i && accept_d.swap_block);
 
-  // Committed command, applied at the next step.
+  // Committed command, applied at the next step made (none while unlocked).
   always_comb begin
     cmd_d = cmd_q;
     if (cmd_commit_i) begin

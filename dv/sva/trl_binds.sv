@@ -344,7 +344,12 @@ bind trl_ctx_commit trl_ctx_commit_sva u_commit_sva (
     .target_en_i     (target_en_o),
     .target_valid_d_i(target_valid_d_o),
     .cmd_commit_i    (cmd_commit_i),
+    .cmd_commit_op_i (wr_data_i[trl_pkg::CTX_OP_BITS-1:0]),
+    .cmd_commit_arg_i(wr_data_i[trl_pkg::CTX_ARG_LSB+:trl_pkg::CTX_ARG_BITS]),
     .cmd_pending_i   (cmd_q.valid),
+    .cmd_op_i        (cmd_q.op),
+    .cmd_arg_i       (cmd_q.arg),
+    .cmd_ok_i        (cmd_ok_o),
     .chk_start_i     (chk_start),
     .clr_start_i     (clr_start),
     .clear_free_i    (clear_free_i)

@@ -1,30 +1,35 @@
 // Assertions of trl_ctx_commit, bound to it: how SWAP, ARMED and the sequence flags are entered,
-// the commit target, one pending command, starts only at a step.
+// the commit target, one pending command kept to its step, starts only at a step.
 module trl_ctx_commit_sva
   import trl_pkg::*;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          step_i,
-    input logic          bc_zero_i,
-    input commit_state_e st_q_i,
-    input commit_state_e st_d_i,
-    input logic          armed_ok_q_i,
-    input logic          armed_ok_d_i,
-    input logic          chk_run_q_i,
-    input logic          seq_ok_q_i,
-    input logic          seq_ok_d_i,
-    input logic          swap_block_i,
-    input logic          check_done_i,
-    input logic [   7:0] check_code_i,
-    input logic          swap_entry_i,   // step from ARMED into SWAP
-    input logic          target_en_i,
-    input logic          target_valid_d_i,
-    input logic          cmd_commit_i,
-    input logic          cmd_pending_i,  // accepted command waiting for its step
-    input logic          chk_start_i,
-    input logic          clr_start_i,
-    input logic          clear_free_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             step_i,
+    input logic                             bc_zero_i,
+    input commit_state_e                    st_q_i,
+    input commit_state_e                    st_d_i,
+    input logic                             armed_ok_q_i,
+    input logic                             armed_ok_d_i,
+    input logic                             chk_run_q_i,
+    input logic                             seq_ok_q_i,
+    input logic                             seq_ok_d_i,
+    input logic                             swap_block_i,
+    input logic                             check_done_i,
+    input logic          [             7:0] check_code_i,
+    input logic                             swap_entry_i,      // step from ARMED into SWAP
+    input logic                             target_en_i,
+    input logic                             target_valid_d_i,
+    input logic                             cmd_commit_i,
+    input logic          [ CTX_OP_BITS-1:0] cmd_commit_op_i,   // of the committing write
+    input logic          [CTX_ARG_BITS-1:0] cmd_commit_arg_i,
+    input logic                             cmd_pending_i,     // accepted, waiting for its step
+    input logic          [ CTX_OP_BITS-1:0] cmd_op_i,          // the pending command
+    input logic          [CTX_ARG_BITS-1:0] cmd_arg_i,
+    input logic                             cmd_ok_i,
+    input logic                             chk_start_i,
+    input logic                             clr_start_i,
+    input logic                             clear_free_i
 );
   function automatic logic in_seq(input commit_state_e s);
     return (s == CS_SWAP) || (s == CS_COPY) || (s == CS_RETURN);
@@ -54,6 +59,38 @@ module trl_ctx_commit_sva
   a_one_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_commit_i |-> !cmd_pending_i || step_i);
+
+  // The last committed command, kept here from the write itself: it waits for the next step made,
+  // across a phase restart too (no step from the forced value to step 0 of the new lock).
+  logic                    due_q;
+  logic [ CTX_OP_BITS-1:0] due_op_q;
+  logic [CTX_ARG_BITS-1:0] due_arg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      due_q     <= 1'b0;
+      due_op_q  <= '0;
+      due_arg_q <= '0;
+    end else if (cmd_commit_i) begin
+      due_q     <= 1'b1;
+      due_op_q  <= cmd_commit_op_i;
+      due_arg_q <= cmd_commit_arg_i;
+    end else if (step_i) begin
+      due_q <= 1'b0;
+    end
+  end
+
+  // A committed command is never overwritten before a step applies it, and no request is accepted
+  // while it waits for a step other than this cycle's.
+  a_cmd_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_commit_i |-> !due_q || step_i);
+  a_cmd_wait_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_q && !step_i |-> !cmd_ok_i);
+  // The command applied at a step is the one committed last, and none is applied without one.
+  a_cmd_applied_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_i |-> (cmd_pending_i == due_q)
+      && (!due_q || ((cmd_op_i == due_op_q) && (cmd_arg_i == due_arg_q))));
   a_check_start_at_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_start_i |-> step_i);
   a_clear_start_free :
