@@ -108,6 +108,8 @@ ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU.
    ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
    ctx_check_crc | the same update (crc_d, take on, start 0, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 19 s
+   ctx_check_step | the value the CRC register loads on a row update (``crc_fed``) is the bitwise CRC-32 of the register and the row taken the cycle before, for every value, one cycle after any state (so on every cycle from cycle 1) | ABC: two frames unrolled from a free state (``frames -F 2``, ``comb``), the second frame's assertion collapsed to global BDDs (constant 0), then pdr; unbounded | PASS, 32 s
+   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32: done and code as the reference (result_ok), and the check's CRC register equal to the reference's on every cycle (crc_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below) | abc scorr; pdr, unbounded | PASS, 28 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
    commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
    commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s
@@ -120,7 +122,10 @@ fail on a planted fault in a scratch copy of ``rtl/`` (the Top-level testplan li
 two new rows: the check's uncorrectable input tied to 0 at its instance in trl_ctx_commit, and its
 CRC_WRITTEN input tied to 1, each fail commit_check (armed_ok, steps 55 and 45, 38 s and 32 s);
 the polynomial 0xEDB88321 in trl_ctx_check fails ctx_check_crc (the miter output asserted by
-ABC's random simulation, 9 s).
+ABC's random simulation, 9 s). The same polynomial leaves ctx_check_step UNKNOWN after 227 s (the
+second frame's assertion is no constant: its BDDs pass the node limit, so no proof; ``sat`` on that
+cone finds a failing assignment in 0.02 s), which fails ``make formal``; ctx_check_ref passes it,
+as its load value is ctx_check_step's.
 
 SWAP after a passing check: commit_check proves it with the real check, whose code
 ctx_check ties to the plain reference (rows 0..9 in order, UNCORR, CRC against STAGE_CRC on the
@@ -132,6 +137,26 @@ and INIT at start. No free stand-in is left in that chain (commit_free and the p
 theirs). commit_cover_check (by name) reaches SWAP with the real check and the CRC cut at step 65
 (smtbmc bitwuzla, 100 s).
 
+ctx_check_ref closes the check end to end, against the reference's own bitwise CRC-32:
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   fact | proved by | used by
+   on a row update the CRC register loads the bitwise CRC-32 of the register and the row taken the cycle before | ctx_check_step (every value, one cycle after any state) | ctx_check_ref: the load value on a row update is the reference's next value, equal to the check's own while crc_match_ok holds, free otherwise
+   the check's CRC register equals the reference's on every cycle (crc_match_ok) | ctx_check_ref (asserted) | ctx_check_ref: the substitution above, cycle by cycle
+   update_ok, crc_hold_ok, contract_ok, result_ok against the check's register | ctx_check (load value free, so for every load value) | ctx_check_ref (assumed)
+   done and code as the reference with its own CRC (result_ok) | ctx_check_ref | the chain above
+
+The substitution is sound by induction on the cycle: up to the first cycle where crc_match_ok fails,
+every trace of the real check is one of the harness, and the proof shows there is no such cycle.
+Off a row update the load value is free. ``abc scorr`` then merges the two CRC registers.
+
+commit_check_full stays open as one run, but its statement is commit_check's: a cut net is a free
+input, so the cut model contains every behaviour of the real check's CRC register, and the
+commit rules read the check's code only.
+
 Tried and not closed (by name only; the harness variants marked so were not kept):
 
 .. csv-table::
@@ -139,18 +164,21 @@ Tried and not closed (by name only; the harness variants marked so were not kept
    :delim: |
 
    proof | engine | status before | status now
-   commit_check_full (commit_check without the CRC cut) | abc pdr; abc scorr; pdr | open | pdr: open at frame 45 after 9 minutes; scorr; pdr: 8 of 11 properties in 1 minute, armed_ok, history_ok and kill_ok open after 16 minutes
+   commit_check_full (commit_check without the CRC cut) | abc pdr; abc scorr; pdr; ABC ``&gla`` (gate-level abstraction, 300 s) then scorr; pdr | open | pdr: open at frame 45 after 9 minutes; scorr; pdr: 8 of 11 properties in 1 minute, armed_ok, history_ok and kill_ok open after 16 minutes; ``&gla``: stopped after 6 minutes, no abstraction proved; its statement follows from commit_check (above)
    commit_check, k-induction (not kept) | smtbmc yices, depth 40 | not run | base case PASS to depth 40 (bounded); induction FAIL (kill_ok: a step in CHECKING during crossing 0, unreachable); not pursued once scorr; pdr closed it
    commit_check with the check's plain reference in the loop, its rules asserted or assumed as ctx_check proves them (not kept) | abc pdr | not run | open at frames 34 and 39 after 4 minutes
-   ctx_check_ref (no cut, own bitwise CRC) | abc pdr; abc scorr; pdr | open at frames 15 and 19 | pdr: open at frame 14 after 5 minutes; scorr; pdr: open after 11 minutes
+   ctx_check_ref (no cut, own bitwise CRC) | abc pdr; abc scorr; pdr | open at frames 15 and 19 | pdr: open at frame 14 after 5 minutes; scorr; pdr: open after 11 minutes; closed with ctx_check_step's load value (table above)
+   ctx_check_ref, load value the bitwise CRC of the check's own register (not kept) | abc pdr; abc scorr; pdr | not run | crc_match_ok, update_ok, crc_hold_ok, contract_ok proved; result_ok open after 6 minutes
+   ctx_check_ref, load value the reference's next value, all four rules asserted (not kept) | abc scorr; pdr | not run | PASS in 288 s (contract_ok alone 4.5 minutes), over the CI budget: ctx_check's rules assumed instead
+   ctx_check_step on crc_d (the row_update_ok of ctx_check_row, every value, not kept) | ABC two frames, ``collapse`` | not run | collapse not done after 5 minutes (stopped); the load value is what the register takes
    ctx_check_ref with lemmas (own CRC = register, codes agree; the register's rules assumed as proved; not kept) | smtbmc bitwuzla, k-induction depth 2 | not run | base PASS; induction step undecided after 2 to 5 minutes (no cut, update input cut, register input cut): it needs two copies of the bitwise update equal on every value, the same XOR equivalence as below
    ctx_check_row on every value (no unit-vector bound; not kept) | smtbmc yices; abc bmc3; depth 6 | not run | yices: step 5 undecided after 10 minutes; bmc3: step 4 open after 3 minutes (XOR equivalence); the fact is ctx_check_crc's
-   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; boolector: step 5 undecided after 10 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; superseded by ctx_check_crc
+   ctx_check_row_pairs | smtbmc bitwuzla, depth 6 | undecided, step 5 | undecided at step 5 after 5 minutes; boolector: step 5 undecided after 10 minutes; with the two bits by index (not kept), bitwuzla and yices, step 5 undecided after 10 minutes; ABC BDDs on the six frames from reset (``frames -F 6 -i``, ``collapse``): not done after 9 minutes (stopped); superseded by ctx_check_crc and ctx_check_step
    ctx_check_crc's miter, SAT-based (not kept) | ABC ``&cec -m``; ABC ``iprove`` | not run | both undecided after 150 s (XOR equivalence); the BDD step decides it in 10 s
    ctx_check_crc's miter, BDD on a failing miter | ABC ``collapse`` | not run | with the planted polynomial the miter's OR of 32 parities did not collapse in 5 minutes, hence random simulation first
 
-Open (README, Known issues): ctx_check_ref as one end-to-end proof (its statement follows from
-ctx_check and ctx_check_crc as above); the packer's first-frame checks (pack_guarantee_free and
+Open (README, Known issues): commit_check_full as one run (its statement is commit_check's, as
+above); ctx_check_row_pairs (bounded, undecided); the packer's first-frame checks (pack_guarantee_free and
 the rest) were not rerun after the packer's stage proofs replaced them. pack_lane's induction rests on two harness
 lemmas (the timing event is valid from crossing 1 of a lock; a frame needs a non-zero crossing
 count). Formal rests on written arguments in three places: the packer's whole-packet and chain

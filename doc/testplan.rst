@@ -1009,13 +1009,15 @@ ctx_check_row_pairs         ctx_check_row on every pair of bits too   bmc, bitwu
                             (a product of two bits would show)                                step 5 open
                                                                                               after 5 min;
                                                                                               by name only
-ctx_check_ref               ctx_check with the reference's own        prove, abc pdr   --     NOT CLOSED
-                            bitwise CRC (no cut)                                              (result and
-                                                                                              contract open
-                                                                                              at PDR frames
-                                                                                              15, 19; 7.5
-                                                                                              min); by name
-                                                                                              only
+ctx_check_step              the CRC register's load value on a row    prove, ABC       --     PASS, 32 s
+                            update is the bitwise CRC-32 of the       BDDs, 2 frames
+                            register and the row, every value, one    from a free
+                            cycle after any state                     state
+ctx_check_ref               the check, no cut, against the            prove, abc       --     PASS, 28 s
+                            reference's own bitwise CRC: result and   scorr; pdr
+                            the two CRC registers equal; load value
+                            on a row update from ctx_check_step,
+                            ctx_check's rules assumed
 ==========================  ========================================  ===============  =====  ==============
 
 commit_progress_bound_free and commit_progress_clear_free run in ``make formal-ctx-long`` (outside
@@ -1038,6 +1040,9 @@ check result held from done to the next start,   commit_free, progress_free  ctx
 cleared by start, no code without done           (free result)
 the CRC register update is the bitwise CRC-32    ctx_check (update cut)      ctx_check_row
 of the row taken the cycle before
+the CRC register's load value on a row update    ctx_check_ref               ctx_check_step
+is that update (every value)
+ctx_check's four rules (load value free)         ctx_check_ref               ctx_check
 update and reference row linear over GF(2)       ctx_check_row               by construction: the
                                                  (unit vectors)              check's masks and
                                                                              XORs, the reference's
@@ -1057,6 +1062,7 @@ Planted faults for the context-store proofs (deliberate test bugs on scratch cop
 fault (file)                                         proof                       result
 ===================================================  ==========================  ==============
 CRC polynomial 0xEDB88321 (trl_ctx_check)            ctx_check_row               FAIL, 50 s
+the same                                             ctx_check_step              UNKNOWN, 227 s
 weight -32 not flagged (trl_ctx_check)               ctx_check                   FAIL, 19 s
 rows taken in any order (trl_ctx_check)              ctx_check                   FAIL, 17 s
 layer-2 view not gated by the target (trl_ctx)       ctx_view                    FAIL, 85 s

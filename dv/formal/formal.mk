@@ -9,13 +9,14 @@ FORMAL_JOBS   ?= 2
 # The proofs that close within the CI budget, longest first for -j2. Run by name
 # (FORMAL_PROOFS=...), outside CI: the packer's first-frame checks pack_guarantee_free,
 # pack_frame_cap_free, pack_frame_free, pack_guarantee, pack_frame (bounded, trl_pack.sby),
-# commit_check_full (no CRC cut, does not close), commit_cover_check (SWAP reachable with the real
-# check), ctx_check_ref and ctx_check_row_pairs (context store, not closed). ctx_check_crc is no
-# SymbiYosys task: a Yosys miter and ABC (rule below).
+# commit_check_full (no CRC cut, does not close; implied by commit_check), commit_cover_check (SWAP
+# reachable with the real check), ctx_check_row_pairs (undecided). ctx_check_crc is no SymbiYosys
+# task: a Yosys miter and ABC (rule below).
 # `make formal-ctx-long`: the context store's two long proofs (7 and 13 minutes), outside CI.
 FORMAL_PROOFS ?= commit_check pack_build pack_lane pack_rank_lemma pack_alloc pack_deficit \
                  commit_free commit_free_copy commit_cover_free ctx_view commit_progress_free \
-                 ctx_check_row ctx_check commit_progress_seq_free ctx_check_crc
+                 ctx_check_row ctx_check commit_progress_seq_free ctx_check_crc ctx_check_step \
+                 ctx_check_ref
 FORMAL_CTX_LONG := commit_progress_clear_free commit_progress_bound_free
 
 .PHONY: formal formal-setup formal-ctx-long $(addprefix formal-,$(FORMAL_PROOFS))

@@ -1,6 +1,10 @@
 // Formal harness of trl_ctx_check alone (build TRL_BUILD_FORMAL3): every input free each cycle, rows
 // in any order; the check is held to the plain reference of trl_formal_check_props.
 // CHECK_ROW: the CRC register is cut free, so one row update is proved for every register value.
+// CHECK_STEP: the value the CRC register loads on a row update is the bitwise update, one cycle
+// after any state.
+// REF_CRC: the reference with its own bitwise CRC; the CRC register's load value on a row update
+// is the bitwise update (check_step), else free.
 module trl_formal_check
   import trl_pkg::*;
 (
@@ -11,6 +15,10 @@ module trl_formal_check
     input logic          [CTX_WORDS-1:0]           uncorr_i,
     input logic          [DATA_BITS-1:0]           stage_crc_i,
     input logic                                    crc_written_i
+`ifdef REF_CRC
+    ,
+    input logic          [DATA_BITS-1:0]           fed_free_i  // the loaded value off a row update
+`endif
 );
   logic [1:0] rst_cnt_q = '0;  // formal initial state: reset for the first three cycles
   logic rst_n;
@@ -38,6 +46,7 @@ module trl_formal_check
       .mismatch_o   ()
   );
 
+  logic [DATA_BITS-1:0] crc_step;
   logic row_update_ok;
   logic update_ok;
   logic crc_hold_ok;
@@ -64,6 +73,7 @@ module trl_formal_check
       .crc_update_i   (u_dut.s1_q.take),
       .crc_q_i        (u_dut.crc_q),
       .crc_d_i        (u_dut.crc_d),
+      .crc_step_o     (crc_step),
       .row_update_ok_o(row_update_ok),
       .update_ok_o    (update_ok),
       .crc_hold_ok_o  (crc_hold_ok),
@@ -75,6 +85,61 @@ module trl_formal_check
   always_comb begin
     assume (row_i < ROW_BITS'(CTX_ROWS));
   end
+
+`ifdef REF_CRC
+  // The reference of the check task (CRC compared on the check's register): its four rules are that
+  // task's proved lemmas, for every load value, so for the one substituted below.
+  logic update_cut_ok;
+  logic crc_hold_cut_ok;
+  logic result_cut_ok;
+  logic contract_cut_ok;
+
+  trl_formal_check_props #(
+      .REF_CRC(1'b0)
+  ) u_props_cut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .start_i        (start_i),
+      .row_i          (row_i),
+      .data_i         (data_i),
+      .uncorr_i       (uncorr_i),
+      .stage_crc_i    (stage_crc_i),
+      .crc_written_i  (crc_written_i),
+      .done_i         (done),
+      .code_i         (code),
+      .crc_update_i   (u_dut.s1_q.take),
+      .crc_q_i        (u_dut.crc_q),
+      .crc_d_i        (u_dut.crc_d),
+      .crc_step_o     (),
+      .row_update_ok_o(),
+      .update_ok_o    (update_cut_ok),
+      .crc_hold_ok_o  (crc_hold_cut_ok),
+      .result_ok_o    (result_cut_ok),
+      .contract_ok_o  (contract_cut_ok)
+  );
+
+  always_comb begin
+    if (rst_n) begin
+      assume (update_cut_ok);
+      assume (crc_hold_cut_ok);
+      assume (result_cut_ok);
+      assume (contract_cut_ok);
+    end
+  end
+`endif
+
+  // The register's load value on a row update; check_step proves it equal to the bitwise update.
+  logic fed_ok;
+  assign fed_ok = !(u_dut.s1_q.take && !start_i) || u_dut.crc_fed == crc_step;
+`ifdef REF_CRC
+  // On a row update the check loads crc_row(crc_q, row) (fed_ok, check_step) and crc_q equals the
+  // reference's register (crc_match_ok, asserted below), so it loads the reference's next value:
+  // the substitution holds on every trace up to the first failure of crc_match_ok.
+  (* keep *) logic [DATA_BITS-1:0] crc_fed_model;  // the script drives u_dut.crc_fed from it
+  assign crc_fed_model = (rst_n && u_dut.s1_q.take && !start_i) ? u_props.ref_crc_next : fed_free_i;
+  logic crc_match_ok;
+  assign crc_match_ok = u_dut.crc_q == u_props.ref_crc_q;
+`endif
 
 `ifdef CHECK_ROW
   // Unit vectors: at most one bit set among the CRC register and the row it is updated with. Both
@@ -98,8 +163,14 @@ module trl_formal_check
 
   always_comb begin
     if (rst_n) begin
-`ifdef CHECK_ROW
+`ifdef CHECK_STEP
+      assert (fed_ok);
+`elsif CHECK_ROW
       assert (row_update_ok);
+`elsif REF_CRC
+      // update_ok, crc_hold_ok and contract_ok read no CRC value: u_props_cut's, assumed above
+      assert (result_ok);
+      assert (crc_match_ok);
 `else
       assert (update_ok);
       assert (crc_hold_ok);

@@ -48,6 +48,7 @@ bind trl_ctx_check trl_formal_check_props #(
     .crc_update_i   (s1_q.take),
     .crc_q_i        (crc_q),
     .crc_d_i        (crc_d),
+    .crc_step_o     (),
     .row_update_ok_o(),
     .update_ok_o    (),
     .crc_hold_ok_o  (),

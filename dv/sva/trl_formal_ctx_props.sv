@@ -26,6 +26,7 @@ module trl_formal_check_props
     input  logic                                 crc_update_i,    // s1_q.take
     input  logic          [       DATA_BITS-1:0] crc_q_i,
     input  logic          [       DATA_BITS-1:0] crc_d_i,
+    output logic          [       DATA_BITS-1:0] crc_step_o,      // bitwise CRC of crc_q_i with the row
     output logic                                 row_update_ok_o, // update = bitwise CRC of the row
     output logic                                 update_ok_o,     // update exactly after a reference take
     output logic                                 crc_hold_ok_o,   // INIT after start, else changed only by updates
@@ -88,10 +89,10 @@ module trl_formal_check_props
   logic ref_active_q;
   logic [ROW_BITS-1:0] ref_next_q;
   logic ref_take;
-  logic ref_take_q;  // the row of ref_row_q was taken last cycle
-  logic [CTX_WORDS-1:0][DATA_BITS-1:0] ref_row_q;
+  logic ref_take_q;  // the row of data_prev_q was taken last cycle
   logic [CTX_WORDS-1:0][DATA_BITS-1:0] data_prev_q;  // the row an update of this cycle was taken from
   logic [DATA_BITS-1:0] ref_crc_q;
+  logic [DATA_BITS-1:0] ref_crc_next;  // after the row of data_prev_q
   logic ref_uncorr_q;
   logic ref_range_q;
   logic [PIPE-1:0] ref_last_q;  // row 9 taken 1..PIPE cycles ago
@@ -128,7 +129,7 @@ module trl_formal_check_props
       done_prev_q <= done_i;
       code_prev_q <= code_i;
       start_prev_q <= start_i;
-      if (ref_take_q) ref_crc_q <= crc_row(ref_crc_q, ref_row_q);
+      if (ref_take_q) ref_crc_q <= ref_crc_next;
       ref_last_q <= {ref_last_q[PIPE-2:0], ref_take && ref_next_q == ROW_BITS'(CTX_ROWS - 1)};
       if (start_i) begin
         ref_active_q <= 1'b1;
@@ -154,9 +155,7 @@ module trl_formal_check_props
     end
   end
 
-  // Datapath capture, qualified by ref_take_q.
   always_ff @(posedge clk_i) begin
-    if (ref_take) ref_row_q <= data_i;
     crc_prev_q <= crc_q_i;
     data_prev_q <= data_i;
   end
@@ -169,7 +168,9 @@ module trl_formal_check_props
     else ref_code = ERR_NONE;
   end
 
-  assign row_update_ok_o = !(crc_update_i && !start_i) || crc_d_i == crc_row(crc_q_i, data_prev_q);
+  assign ref_crc_next = crc_row(ref_crc_q, data_prev_q);
+  assign crc_step_o = crc_row(crc_q_i, data_prev_q);
+  assign row_update_ok_o = !(crc_update_i && !start_i) || crc_d_i == crc_step_o;
   assign update_ok_o = crc_update_i == ref_take_q;
   assign crc_hold_ok_o = start_prev_q ? crc_q_i == '1 : (update_prev_q || crc_q_i == crc_prev_q);
   assign result_ok_o = done_i == ref_done_q && (!done_i || code_i == ref_code_q);
@@ -180,7 +181,7 @@ module trl_formal_check_props
 `ifndef FORMAL
   a_check_row_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_update_ok_o)
-  else $error("check CRC row update %h, bitwise reference %h", crc_d_i, crc_row(crc_q_i, data_prev_q));
+  else $error("check CRC row update %h, bitwise reference %h", crc_d_i, crc_step_o);
   a_check_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_ok_o)
   else $error("check CRC updated %0d, reference took row %0d", crc_update_i, ref_take_q);

@@ -147,11 +147,13 @@ Not yet built or not yet run:
 - Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
   model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
   on (they pause for a COPY cut by a restart).
-- Formal: commit_check closes only with the check's CRC register cut free (the commit rules
-  read the check's code, not the CRC value); the uncut form is open after 16 minutes;
-  ctx_check_ref is open and ctx_check_row_pairs undecided (ctx_check_crc, a Yosys miter decided
-  by ABC's BDDs, proves the CRC row update instead); first-frame checks not rerun; pack_lane
-  rests on two harness lemmas (Sign-off figures, Formal).
+- Formal: ctx_check_ref now closes (the check, no cut, against the reference's own bitwise
+  CRC-32, with ctx_check_step's lemma on the register's load value). commit_check closes with the
+  check's CRC register cut free; the uncut form is still open as one run (16 minutes), and its
+  statement is commit_check's, since a cut only adds behaviours and the commit rules read the
+  check's code, not the CRC value. ctx_check_row_pairs is undecided (bounded; ctx_check_crc and
+  ctx_check_step prove the row update for every value instead); first-frame checks not rerun;
+  pack_lane rests on two harness lemmas (Sign-off figures, Formal).
 - Mutants: a unit's share of the 30 is the draw's (4 rows, trl_fmt 2), not its size (Sign-off
   figures, Mutants); not redrawn.
 - `cover_walk` requests its commands on phases 2..6 only; phase-0 requests are run by directed
