@@ -90,7 +90,10 @@ c8ba35b), except the long ones and the two rows added since (commit_check, ctx_c
 single runs of ``make formal FORMAL_JOBS=1 FORMAL_PROOFS=...`` on the shared machine, load about
 20; 46 s and 19 s of CPU, so about 65 s more on one core). The whole list, ``make formal
 FORMAL_JOBS=2`` on the shared machine (load about 25), on 964f810 (with the netlist evaluator in
-ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU.
+ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU. On 1603ac0 (ctx_check_step and
+ctx_check_ref added; their times in the table are from this run), ``make formal`` at two jobs, load
+about 24, beside a bench build: 17 of 17 PASS in 514 s wall, the tasks' times adding to 1,017 s,
+of which ctx_check_step 53 s and ctx_check_ref 30 s (so about 85 s more at one job, as in CI).
 
 .. csv-table::
    :header-rows: 1
@@ -108,8 +111,8 @@ ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU.
    ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
    ctx_check_crc | the same update (crc_d, take on, start 0, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 19 s
-   ctx_check_step | the value the CRC register loads on a row update (``crc_fed``) is the bitwise CRC-32 of the register and the row taken the cycle before, for every value, one cycle after any state (so on every cycle from cycle 1) | ABC: two frames unrolled from a free state (``frames -F 2``, ``comb``), the second frame's assertion collapsed to global BDDs (constant 0), then pdr; unbounded | PASS, 32 s
-   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32: done and code as the reference (result_ok), and the check's CRC register equal to the reference's on every cycle (crc_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below) | abc scorr; pdr, unbounded | PASS, 28 s
+   ctx_check_step | the value the CRC register loads on a row update (``crc_fed``) is the bitwise CRC-32 of the register and the row taken the cycle before, for every value, one cycle after any state (so on every cycle from cycle 1) | ABC: two frames unrolled from a free state (``frames -F 2``, ``comb``), the second frame's assertion collapsed to global BDDs (constant 0), then pdr; unbounded | PASS, 53 s
+   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32: done and code as the reference (result_ok), and the check's CRC register equal to the reference's on every cycle (crc_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below) | abc scorr; pdr, unbounded | PASS, 30 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
    commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
    commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s

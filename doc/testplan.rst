@@ -1009,11 +1009,11 @@ ctx_check_row_pairs         ctx_check_row on every pair of bits too   bmc, bitwu
                             (a product of two bits would show)                                step 5 open
                                                                                               after 5 min;
                                                                                               by name only
-ctx_check_step              the CRC register's load value on a row    prove, ABC       --     PASS, 32 s
+ctx_check_step              the CRC register's load value on a row    prove, ABC       --     PASS, 53 s
                             update is the bitwise CRC-32 of the       BDDs, 2 frames
                             register and the row, every value, one    from a free
                             cycle after any state                     state
-ctx_check_ref               the check, no cut, against the            prove, abc       --     PASS, 28 s
+ctx_check_ref               the check, no cut, against the            prove, abc       --     PASS, 30 s
                             reference's own bitwise CRC: result and   scorr; pdr
                             the two CRC registers equal; load value
                             on a row update from ctx_check_step,
