@@ -112,7 +112,7 @@ of which ctx_check_step 53 s and ctx_check_ref 30 s (so about 85 s more at one j
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
    ctx_check_crc | the same update (crc_d, take on, start 0, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 19 s
    ctx_check_step | the value the CRC register loads on a row update (``crc_fed``) is the bitwise CRC-32 of the register and the row taken the cycle before, for every value, one cycle after any state (so on every cycle from cycle 1) | ABC: two frames unrolled from a free state (``frames -F 2``, ``comb``), the second frame's assertion collapsed to global BDDs (constant 0), then pdr; unbounded | PASS, 53 s
-   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32: done and code as the reference (result_ok), and the check's CRC register equal to the reference's on every cycle (crc_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below) | abc scorr; pdr, unbounded | PASS, 30 s
+   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32: done and code as the reference (result_ok), and the check's CRC register equal to the reference's on every cycle after reset (crc_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below) | abc scorr; pdr, unbounded | PASS, 30 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
    commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
    commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s
@@ -148,7 +148,7 @@ ctx_check_ref closes the check end to end, against the reference's own bitwise C
 
    fact | proved by | used by
    on a row update the CRC register loads the bitwise CRC-32 of the register and the row taken the cycle before | ctx_check_step (every value, one cycle after any state) | ctx_check_ref: the load value on a row update is the reference's next value, equal to the check's own while crc_match_ok holds, free otherwise
-   the check's CRC register equals the reference's on every cycle (crc_match_ok) | ctx_check_ref (asserted) | ctx_check_ref: the substitution above, cycle by cycle
+   the check's CRC register equals the reference's on every cycle after reset (crc_match_ok) | ctx_check_ref (asserted) | ctx_check_ref: the substitution above, cycle by cycle
    update_ok, crc_hold_ok, contract_ok, result_ok against the check's register | ctx_check (load value free, so for every load value) | ctx_check_ref (assumed)
    done and code as the reference with its own CRC (result_ok) | ctx_check_ref | the chain above
 
@@ -167,7 +167,7 @@ Tried and not closed (by name only; the harness variants marked so were not kept
    :delim: |
 
    proof | engine | status before | status now
-   commit_check_full (commit_check without the CRC cut) | abc pdr; abc scorr; pdr; ABC ``&gla`` (gate-level abstraction, 300 s) then scorr; pdr | open | pdr: open at frame 45 after 9 minutes; scorr; pdr: 8 of 11 properties in 1 minute, armed_ok, history_ok and kill_ok open after 16 minutes; ``&gla``: stopped after 6 minutes, no abstraction proved; its statement follows from commit_check (above)
+   commit_check_full (commit_check without the CRC cut) | abc pdr; abc scorr; pdr; ABC ``&gla`` (gate-level abstraction, 300 s) then scorr; pdr | open | pdr: open at frame 45 after 9 minutes; scorr; pdr: 8 of 11 properties in 1 minute, armed_ok, history_ok and kill_ok open after 16 minutes; ``&gla``: not closed when stopped after 6 minutes; its statement follows from commit_check (above)
    commit_check, k-induction (not kept) | smtbmc yices, depth 40 | not run | base case PASS to depth 40 (bounded); induction FAIL (kill_ok: a step in CHECKING during crossing 0, unreachable); not pursued once scorr; pdr closed it
    commit_check with the check's plain reference in the loop, its rules asserted or assumed as ctx_check proves them (not kept) | abc pdr | not run | open at frames 34 and 39 after 4 minutes
    ctx_check_ref (no cut, own bitwise CRC) | abc pdr; abc scorr; pdr | open at frames 15 and 19 | pdr: open at frame 14 after 5 minutes; scorr; pdr: open after 11 minutes; closed with ctx_check_step's load value (table above)
