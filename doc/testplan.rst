@@ -699,9 +699,9 @@ accuracy                                   backdoor    bulk calibration (48 CAL 
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
 relock_offphase, relock_upset,                         and timed to the cut work
-relock_jump, relock_noise, relock_unlocked,
-relock_lock, relock_armed, relock_check,
-relock_scrub
+relock_jump, relock_noise, relock_lock,
+relock_unlocked, relock_armed,
+relock_check, relock_scrub
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on
