@@ -339,6 +339,13 @@ relock_noise     both   design review cases R3, R4: a sender that strobes only f
                         relock by the sender's next strobe, frames from crossing 6 of the new lock;
                         then 20 more noise strobes on one phase without a restart; WDOG_TRIP_CNT 4
                         at the end. In the list: small seeds 1..3, large seed 101
+relock_noise_p   small  Fast commands: noise on the run's own phase. Six sender moves to phase p
+                        (8, 9, then drawn), a strobe every crossing; after the move's strobe 3, 2
+                        or 1 a crossing without the sender's strobe and a noise strobe on p:
+                        restart on the fourth strobe of the table + 2, not after the noise, relock
+                        by the sender's next strobe, frames from crossing 6 of each lock against
+                        the model, FC_PHASE_ERR_CNT and FC_CODE_ERR_CNT as driven, WDOG_TRIP_CNT 6.
+                        Kills mutant M33. In the list: small seeds 1, 2
 relock_unlocked  both   phase-jump review case J1: three noise strobes (codes outside the table)
                         on the first unlocked cycles after reset and after each of six restarts
                         (four jumps as relock_upset, u_phase and u_phase_due in turn, then two
@@ -699,7 +706,8 @@ accuracy                                   backdoor    bulk calibration (48 CAL 
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
 relock_offphase, relock_upset,                         and timed to the cut work
-relock_jump, relock_noise, relock_unlocked,
+relock_jump, relock_noise,
+relock_noise_p, relock_unlocked,
 relock_lock, relock_armed, relock_check,
 relock_scrub
 fairness_share                             backdoor    loads timed to crossings

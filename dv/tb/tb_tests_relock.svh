@@ -463,6 +463,65 @@ task automatic test_relock_noise();
            NOISE_MOVES, n_fc_offphase, n_fc_invalid);
 endtask
 
+// ---------------------------------------------------------------- noise on the run's own phase
+// Fast commands: noise neither counts in a run nor ends one, on the run's phase too. The sender
+// moves to phase p; after its strobe `after` (1..3) a noise strobe on p itself, in a crossing
+// without the sender's strobe: the restart on the second cycle after the fourth strobe of the
+// table, not after the noise, and the relock on the sender's next strobe.
+localparam int NOISE_RUN_MOVES = 6;
+
+task automatic noise_in_run(input int n, input int p, input int after);
+  /*verilator no_inline_task*/
+  int x;
+  int first_x;
+  string what;
+  what = $sformatf("relock_noise_p %0d (phase %0d, noise after strobe %0d)", n, p, after);
+  relock_quiet_bus();
+  x = xing + 2;
+  first_x = x;
+  for (int i = 0; i < 4; i++) begin
+    fc_sched[x] = -1;
+    offphase_at(x, p);
+    x++;
+    if (i + 1 == after) begin
+      fc_sched[x] = -1;  // no strobe of the sender in the noise's crossing
+      fc_noise_sched[x] = p;
+      x++;
+    end
+  end
+  fc_sched[x] = -1;  // nor a phase-0 strobe after the fourth
+  relock_allowed = 1;
+  run_to(first_x, p);
+  relock_follow(what, table_code(), cycle);
+  x--;  // the fourth strobe's crossing
+  if (relock_last_xing != x + (p + 2) / 10 || relock_last_phase != (p + 2) % 10)
+    fail($sformatf("%s: restart on (%0d, %0d), the fourth strobe of the table on (%0d, %0d)", what,
+                   relock_last_xing, relock_last_phase, x, p));
+  $display("INFO %s: restarted after the fourth strobe of the table, relocked", what);
+  run_xings(lcg_range(rng, 2, 10));
+  noise_counters(what);
+endtask
+
+task automatic test_relock_noise_p();
+  /*verilator no_inline_task*/
+  int unsigned v;
+  set_traffic(TR_MIX, 0.4, 0.0);
+  tr_mode[0] = TR_SAT;
+  set_fc_rates(0.0, 0.1, 0.0, 0.0);  // a strobe every crossing unless planned
+  set_state('0, '0);
+  run_xings(8);
+  for (int n = 0; n < NOISE_RUN_MOVES; n++) begin
+    // phases 8 and 9 (trip cycle in the next crossing) in every run, the rest drawn
+    noise_in_run(n, (n < 2) ? 8 + n : lcg_range(rng, 1, 9), 3 - n % 3);
+    run_xings(lcg_range(rng, 2, 8));
+  end
+  reg_read(REG_WDOG_TRIP_CNT, v);
+  if (v != NOISE_RUN_MOVES)
+    fail($sformatf("relock_noise_p: WDOG_TRIP_CNT %0d, %0d moves", v, NOISE_RUN_MOVES));
+  $display("FIGURE relock_noise_p: %0d sender moves with a noise strobe on the run's own phase after its strobe 3, 2 or 1: each restarted on the fourth strobe of the table and relocked",
+           NOISE_RUN_MOVES);
+endtask
+
 // ---------------------------------------------------------------- noise while unlocked
 // Phase-jump review, case J1: only a strobe with a code of the table locks. Three noise strobes
 // on the first unlocked cycles after reset (run_relock_test) and after each restart (four jumps,
@@ -501,6 +560,7 @@ task automatic run_relock_test(input string name);
   else if (name == "relock_unlocked") test_relock_unlocked();
   else if (name == "relock_jump") test_relock_jump();
   else if (name == "relock_noise") test_relock_noise();
+  else if (name == "relock_noise_p") test_relock_noise_p();
   else test_relock_offphase();
   finish_test();
 endtask

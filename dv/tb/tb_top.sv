@@ -1363,7 +1363,7 @@ module tb_top;
     else if (test_name == "restart_ctx" || test_name == "restart_miss") run_restart_ctx();  // in tb_tests_phase.svh
     else if (test_name == "relock_offphase" || test_name == "relock_upset" ||
              test_name == "relock_jump" || test_name == "relock_noise" ||
-             test_name == "relock_unlocked")
+             test_name == "relock_noise_p" || test_name == "relock_unlocked")
       run_relock_test(test_name);  // in tb_tests_relock.svh
     else if (relock2_test_known(test_name)) run_relock2_test(test_name);  // in tb_tests_relock2.svh
 `endif
