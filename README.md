@@ -92,7 +92,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | tests | this landing (7e56c0c, clean clone): lint and elab clean on both builds, `model-test` 393 of 393, unit benches 15 of 15, the top-level list not finished at the landing (its first 12 runs, the longest, passed); earlier, c8ba35b, **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
 | coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
 | formal | 15 of 15 PASS, 667 s (on the loaded machine); the two long proofs PASS, 72 s and 220 s | `make formal`, 7e56c0c; `make formal-ctx-long`, RTL of 225003e |
-| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
+| mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived; three drawn lines not rows (Known issues) | `make mutants`, 5bacac8 (4 jobs) |
 | CI time | this landing (7e56c0c): checks and bench builds 1,171 s beside one place-and-route run, the rest not finished at the landing; earlier, c8ba35b: 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 14 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_in_module's second attempt: +756.5 / +1485.8 ps, hold +7.7 ps); trl_mac_l2, trl_regarray, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module) (trl_pack_lane 1b446e5) |
@@ -152,8 +152,12 @@ Not yet built or not yet run:
   ctx_check_ref is open and ctx_check_row_pairs undecided (ctx_check_crc, a Yosys miter decided
   by ABC's BDDs, proves the CRC row update instead); first-frame checks not rerun; pack_lane
   rests on two harness lemmas (Sign-off figures, Formal).
-- Mutants: a unit's share of the 30 is the draw's (4 rows, trl_fmt 2), not its size (Sign-off
-  figures, Mutants); not redrawn.
+- Mutants: a unit's share of the first draw's 30 is the draw's (4 rows, trl_fmt 2), not its size;
+  the second draw's 13 (over the lines changed from 4d355bf to 7f61267) is by changed lines
+  (Sign-off figures, Mutants). Three of its 16 lines are not rows: M31 (trl_fc's TEST decode from
+  any strobe) and M38, M41 (two reset values in trl_in_module) pass every test run on them and no
+  proof settles them; argued without effect at the ports, not proved. The 43 rows are not run on
+  a clean clone (4 jobs on the loaded machine).
 - `cover_walk` requests its commands on phases 2..6 only; phase-0 requests are run by directed
   tests (`ctx_clear_phase`, `ctx_clear_offset`, `ctx_abort_armed`); a walk on every phase passed
   seeds 1..10 on a scratch copy and is not in the list.
