@@ -360,10 +360,10 @@ a code of the table.
      - A check pass cut on its last row: "counting only steps made" puts the result at step 0
        of the new lock, before the redone pass reads row 9; the cut-work table says step 1.
      - serious (text)
-     - The commit row of the cut-work table defers to the check-pass row (result at step 1);
-       the commit FSM restarts its step count when the lock drops in CHECKING right after a
-       step edge (the result then comes at step 1, from the cut pass, all of whose rows were
-       read before the forced value; the pass itself is not run again).
+     - The commit row of the cut-work table defers to the check-pass rows: a pass cut before
+       its last row runs again in crossing 0; one cut on the cycle of its last row is complete
+       (every row read) and gives its result at step 1 (the commit FSM restarts its step count
+       when the lock drops in CHECKING right after a step edge).
      - ``small/relock_check``, ``large/relock_check`` (cuts on rows 9, 8, 5, 0; images failing
        on row 9 only); ``large/restart_ctx`` seed 101
    * - J5

@@ -182,10 +182,8 @@ Weaknesses found:
   see the cycle (0, 0) the specification names): a two-bit flip put into that row while
   unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
-- Phase jumps and restarts: a check pass cut on its last row's cycle gives its result at step 1
-  of the new lock from the cut pass (all its rows were read before the forced value), not from a
-  pass run again as the cut-work table words it; the specification's rows (0, 2)..(1, 1) of
-  that pass are not checked against trl_ctx's first rows after a relock. A transient on trl_fc's
+- Phase jumps and restarts: the specification's rows (0, 2)..(1, 1) of a check pass run again
+  after a relock are not checked against trl_ctx's first rows. A transient on trl_fc's
   voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
