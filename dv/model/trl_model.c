@@ -881,6 +881,8 @@ typedef struct {
   int redo_check;   /* phase restart: a cut check pass, copy or clear runs again in crossing 0 */
   int redo_copy;
   int redo_clear;
+  int hold_check;   /* phase restart on the check pass's last row: the pass is complete */
+  int check_held;   /* that pass's result due at step 1 of the new lock, no row read again */
   int done_t;       /* newest cycle fully processed */
   int stepped_t;    /* newest cycle whose deposits and step are done */
 
@@ -1618,6 +1620,7 @@ static void apply_command(const write_t *w, int k, int t) {
       st->check_step = k;
       st->wd_entry = k;
       st->check_uncorr = 0;
+      st->check_held = 0;
       memset(st->check_img, 0, sizeof(st->check_img));
       break;
     case OP_ABORT:
@@ -1942,8 +1945,8 @@ static void store_present(int t) {
   }
   frame_read_t *f1 = l1_frame >= 0 ? frame_read(l1_frame) : NULL;
   frame_read_t *f2 = l2_frame >= 0 ? frame_read(l2_frame) : NULL;
-  int checking = st->state == CS_CHECKING && !st->redo_check && t >= 10 * (st->check_step + 1) + 2 &&
-                 t <= 10 * (st->check_step + 2) + 1;
+  int checking = st->state == CS_CHECKING && !st->redo_check && !st->check_held &&
+                 t >= 10 * (st->check_step + 1) + 2 && t <= 10 * (st->check_step + 2) + 1;
   if (t >= st->copy_from && t <= st->copy_to) {  /* copy: this staging row into m a cycle later */
     int cs = t % 2;
     st->copy_due[cs] = t + 1;
@@ -2111,7 +2114,8 @@ static void apply_force(int value, int t) {
  * the FSMs hold, so their step anchors move on by one; frame k's state is the one held. On the
  * relocking cycle t (Timing, Phase restart, cut work) a cut check pass, copy or clear starts
  * again with the phases of crossing 0: check rows presented (0, 2)..(1, 1) with the result at
- * step 1, copy rows presented (0, 1)..(1, 0), clear row r written at the end of (0, r). */
+ * step 1, copy rows presented (0, 1)..(1, 0), clear row r written at the end of (0, r). A pass
+ * cut on its last row is complete: its own result at step 1, no row read again. */
 static void store_freeze(int k, int t) {
   store_t *st = &model.st;
   st->check_step++;
@@ -2126,6 +2130,10 @@ static void store_freeze(int k, int t) {
       st->check_uncorr = 0;
       memset(st->check_img, 0, sizeof(st->check_img));
     }
+    if (st->hold_check && st->state == CS_CHECKING) {
+      st->check_step = t / CYCLES_PER_XING - 1;
+      st->check_held = 1;
+    }
     if (st->redo_copy && st->state == CS_COPY) {
       st->copy_from = t + 1;
       st->copy_to = t + CYCLES_PER_XING;
@@ -2134,7 +2142,7 @@ static void store_freeze(int k, int t) {
       st->eng.start = t;
       st->eng.rows = 0;
     }
-    st->redo_check = st->redo_copy = st->redo_clear = 0;
+    st->redo_check = st->redo_copy = st->redo_clear = st->hold_check = 0;
   }
   step_state_t *s = &model.steps[k % RING];
   fill_view(&s->cmd_view, st->quarantined, clear_busy());
@@ -2579,6 +2587,17 @@ static int commit_to(const acc_view_t *v, int m) {
   return v->target == m && (v->state == CS_CHECKING || v->state == CS_ARMED);
 }
 
+/* A CTX_CMD accepted before a phase restart that cut its step waits for step 0 of the new lock;
+ * a CTX_CMD requested before that step (crossing 0) is refused (Timing, Phase restart, cut work).
+ * In locked running every command in force before crossing x is applied by a request in x. */
+static int cut_cmd_waiting(int x) {
+  for (size_t i = model.stv.next; i < model.wlog_n; i++) {
+    const write_t *w = &model.wlog[i];
+    if (w->reg.id == R_CTX_CMD && w->in_force >= 0 && w->in_force < x) return 1;
+  }
+  return 0;
+}
+
 static int cmd_accepted(unsigned data, const acc_view_t *v) {
   int n = model.build.modules;
   int op = (int)(data & 0xFu);
@@ -2619,7 +2638,9 @@ static int write_refusal(const reg_t *r, int x, unsigned data, const acc_view_t 
       (!model.locked || v->state != CS_LOADING || v->busy)) {
     return ERR_STAGE_CLOSED;
   }
-  if (r->id == R_CTX_CMD && (!model.locked || !cmd_accepted(data, v))) return ERR_CMD_REFUSED;
+  if (r->id == R_CTX_CMD && (!model.locked || cut_cmd_waiting(x) || !cmd_accepted(data, v))) {
+    return ERR_CMD_REFUSED;
+  }
   return 0;
 }
 
@@ -2804,8 +2825,12 @@ static void restart_at(int k, int phase, int forced) {
   note_event(CN_WDOG_LAST, t - CYCLES_PER_XING, t + CYCLES_PER_XING);
   if (forced) voter_mismatch(t);  /* two copies against the third for one cycle */
   /* cut work (Timing, Phase restart): the steps go on (store_freeze); a check pass, copy or
-   * clear's rows cut before its last row runs again in crossing 0, nothing of it while unlocked */
-  st->redo_check = st->state == CS_CHECKING && !st->forced && t <= 10 * (st->check_step + 2) + 1;
+   * clear's rows cut before its last row runs again in crossing 0, nothing of it while unlocked;
+   * a pass cut on its last row's cycle has read every row (that row is presented on it) */
+  int check_last = 10 * (st->check_step + 2) + 1;
+  int pass_open = st->state == CS_CHECKING && !st->forced && !st->check_held;
+  st->redo_check = pass_open && t < check_last;
+  st->hold_check = pass_open && t == check_last;
   st->redo_copy = st->state == CS_COPY && !st->forced && t >= st->copy_from && t <= st->copy_to + 1;
   st->redo_clear = clear_busy() && st->eng.start < t;  /* a row written before the forced cycle */
   if (st->redo_copy) {

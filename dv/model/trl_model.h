@@ -261,7 +261,10 @@ void trl_model_commit_force(int xing, int phase, int state);
  * forced cycle is ignored and crossing xing's beats from phase on are not seen (no count); an
  * off-phase strobe must not be given on that cycle. Cut work as the specification's table: the
  * commit FSM's steps and a module clear's wait go on in steps made; a check pass, copy or
- * clear's rows cut before its last row runs again in crossing 0 of the new lock. The unlocked
+ * clear's rows cut before its last row runs again in crossing 0 of the new lock (a check pass cut
+ * on its last row's cycle is complete: its result at step 1); a CTX_CMD accepted before the
+ * forced value whose step it cut is applied at step 0 of the new lock, and a CTX_CMD requested
+ * in crossing 0 of the new lock meanwhile is refused (CMD_REFUSED). The unlocked
  * cycles are the rest of the forced crossing here, so scrub write-backs and flips in them are
  * not cycle-exact. TRAIN_DROP_CNT counts the training frames whose crossing t + 6 began by the
  * forced cycle (the frame being sent, cut, and those before), not a frame allocated after the

@@ -2596,9 +2596,9 @@ static void test_relock_check(void) {
       unsigned v3 = rd(3, 5, A_CTX_STATUS);
       int code = kind == 0 ? 0x12 : 0x10;
       char what[120];
-      snprintf(what, sizeof(what), "check pass cut on (%d, %d), %s on row 9: redone, %s at step 1",
+      snprintf(what, sizeof(what), "check pass cut on (%d, %d), %s on row 9: %s, %s at step 1",
                cut_xing[i], cut_phase[i], kind == 0 ? "range" : "ECC",
-               kind == 0 ? "CHECK_RANGE" : "CHECK_UNCORR");
+               i == 0 ? "complete" : "redone", kind == 0 ? "CHECK_RANGE" : "CHECK_UNCORR");
       check(st_state(v1) == S_CHECKING && (care_of(1, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED &&
                 st_state(v3) == S_LOADING && st_result(v3) == code &&
                 (care_of(3, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED &&
@@ -2607,6 +2607,152 @@ static void test_relock_check(void) {
             what);
     }
   }
+}
+
+/* A check pass cut on its last row's cycle (6, 1) is complete: a staging word changed on (0, 1)
+ * of the new lock is not read, so the pass gives ARMED at step 1; one cut on row 8 (6, 0) runs
+ * again, reads the change and fails with CHECK_CRC at step 1. */
+static void test_relock_check_complete(void) {
+  const int cut_phase[2] = {1, 0};
+  for (int i = 0; i < 2; i++) {
+    net_t net;
+    unsigned image[IMAGE_WORDS];
+    unsigned changed[IMAGE_WORDS];
+    small_net(&net);
+    build_image(&net, image);
+    memcpy(changed, image, sizeof(changed));
+    changed[ROW_WORDS * 5 + 17] ^= 1u;  /* bias of latent 6, read again at the end of (0, 5) */
+    restart_commit(image, 1, 100);
+    cx_to(6);
+    trl_model_phase_restart(6, cut_phase[i]);
+    cx = -1;
+    cx_to(0);
+    trl_model_bank_load_at(0, 1, STAGING, changed);
+    unsigned v1 = rd(1, 5, A_CTX_STATUS);
+    unsigned v3 = rd(3, 5, A_CTX_STATUS);
+    int ok = st_state(v1) == S_CHECKING && st_state(trl_model_ctx_status_at(0)) == S_CHECKING &&
+             (care_of(3, 5, A_CTX_STATUS) & ST_FIXED) == ST_FIXED;
+    if (i == 0) {
+      check(ok && st_state(v3) == S_ARMED && st_state(trl_model_ctx_status_at(1)) == S_ARMED,
+            "check pass cut on its last row: complete, a later staging change not read, ARMED at step 1");
+    } else {
+      check(ok && st_state(v3) == S_LOADING && st_result(v3) == 0x11 &&
+                st_state(trl_model_ctx_status_at(1)) == S_LOADING,
+            "check pass cut on row 8: redone, reads the staging change, CHECK_CRC at step 1");
+    }
+  }
+}
+
+/* J6: a CTX_CMD accepted before a forced value whose step it cut is applied at step 0 of the new
+ * lock; a CTX_CMD requested in crossing 0 of the new lock is refused (CMD_REFUSED, nothing
+ * changed), one on (1, 0) or later accepted. ERR_CODE cleared while unlocked, so the refusal is
+ * the code captured. */
+#define ERR_CODE_CMD_REFUSED ((0x0080u << 16) | 0x09u)
+
+static void relock_clear_err_code(void) {
+  check(trl_model_reg_write(-1, 0, A_ERR_CODE, 0) == 0, "ERR_CODE clear while unlocked accepted");
+}
+
+static void test_relock_cmd(void) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  int info[4];
+  small_net(&net);
+  build_image(&net, image);
+
+  /* COMMIT 1 on (4, 2), forced on its step's cycle (5, 0): CHECKING at step 0, ARMED at step 2 */
+  restart_commit(image, 1, 100);
+  trl_model_module_state(5, 2, 0, 0);
+  cx_to(5);
+  trl_model_phase_restart(5, 0);
+  relock_clear_err_code();
+  cx = -1;
+  int refused = wr(0, 4, A_CTX_CMD, CMD(QUARANTINE, 2));
+  int align = wr(1, 0, A_ALIGN_DELAY(1), 3);
+  unsigned code = rd(1, 4, A_ERR_CODE);
+  int later = wr(2, 3, A_CTX_CMD, CMD(QUARANTINE, 2));
+  frame_info_at(1, 2, info);
+  int q1 = info[0];
+  frame_info_at(2, 2, info);
+  check(refused == 0x09 && align == 0x03 && later == 0 && q1 == 0 && info[0] == 1 &&
+            st_state(trl_model_ctx_status_at(0)) == S_CHECKING &&
+            st_state(trl_model_ctx_status_at(2)) == S_ARMED && code == ERR_CODE_CMD_REFUSED,
+        "COMMIT cut on its step: CHECKING at step 0 (ALIGN_DELAY on (1, 0) ALIGN_ACTIVE), crossing-0 command refused");
+
+  /* QUARANTINE 1 requested on (4, 3), forced on (4, 6) with the write pending: frame 0 quarantined */
+  cx_reset();
+  for (int m = 0; m < N4; m++) trl_model_module_state(0, m, 0, 0);
+  wr(4, 3, A_CTX_CMD, CMD(QUARANTINE, 1));
+  trl_model_phase_restart(4, 6);
+  relock_clear_err_code();
+  cx = -1;
+  refused = wr(0, 9, A_CTX_CMD, CMD(QUARANTINE, 2));
+  later = wr(1, 0, A_CTX_CMD, CMD(QUARANTINE, 2));
+  unsigned mod1 = rd(1, 3, A_MOD_STATE);
+  code = rd(2, 3, A_ERR_CODE);
+  frame_info_at(0, 1, info);
+  int q_cut = info[0];
+  frame_info_at(0, 2, info);
+  int q_refused = info[0];
+  frame_info_at(1, 2, info);
+  check(refused == 0x09 && later == 0 && q_cut == 1 && q_refused == 0 && info[0] == 1 &&
+            (mod1 & 0xFu) == 0x2u && code == ERR_CODE_CMD_REFUSED,
+        "QUARANTINE pending at the forced value: applied at step 0, (0, 9) refused, (1, 0) accepted");
+
+  /* STAGE 2 requested on (3, 8), forced on (3, 9): LOADING at step 0, staging cleared in crossing 1 */
+  cx_reset();
+  trl_model_bank_load(STAGING, image);
+  wr(3, 8, A_CTX_CMD, CMD(STAGE, 2));
+  trl_model_phase_restart(3, 9);
+  cx = -1;
+  refused = wr(0, 2, A_CTX_CMD, CMD(QUARANTINE, 0));
+  unsigned c0 = rd(0, 5, A_CTX_STATUS);
+  later = wr(1, 0, A_CTX_CMD, CMD(ABORT, 0));  /* accepted only in LOADING */
+  unsigned c1 = rd(1, 5, A_CTX_STATUS);
+  unsigned c2 = rd(2, 1, A_CTX_STATUS);
+  unsigned staged = rd(2, 2, A_STAGE_WIN(40));
+  check(refused == 0x09 && later == 0 && !(c0 & ST_CLEAR_BUSY) && (c1 & ST_CLEAR_BUSY) &&
+            !(c2 & ST_CLEAR_BUSY) && (care_of(1, 5, A_CTX_STATUS) & ST_CLEAR_BUSY) &&
+            st_state(trl_model_ctx_status_at(0)) == S_LOADING && staged == 0 &&
+            st_state(trl_model_ctx_status_at(1)) == S_IDLE,
+        "STAGE pending at (3, 9): LOADING and staging zeroed in crossing 1, ABORT on (1, 0) accepted");
+
+  /* ABORT of an ARMED commit on (7, 3), forced on (8, 0): LOADING with ABORT_CMD at step 0 */
+  restart_commit(image, 1, 100);
+  cx_to(7);
+  wr(7, 3, A_CTX_CMD, CMD(ABORT, 0));
+  cx_to(8);
+  trl_model_phase_restart(8, 0);
+  cx = -1;
+  refused = wr(0, 7, A_CTX_CMD, CMD(QUARANTINE, 0));
+  later = wr(1, 0, A_CTX_CMD, CMD(STAGE, 3));  /* refused while ARMED */
+  unsigned s0 = trl_model_ctx_status_at(0);
+  check(refused == 0x09 && later == 0 && st_state(s0) == S_LOADING && st_result(s0) == 0x13,
+        "ABORT cut on its step: LOADING with ABORT_CMD at step 0, STAGE on (1, 0) accepted");
+
+  /* CLEAR 2 (quarantined since reset) on (3, 2), forced on (4, 0): rows in crossing 1 */
+  cx_reset();
+  trl_model_bank_load(2, image);
+  wr(3, 2, A_CTX_CMD, CMD(CLEAR, 2));
+  cx_to(4);
+  trl_model_phase_restart(4, 0);
+  cx = -1;
+  refused = wr(0, 1, A_CTX_CMD, CMD(QUARANTINE, 0));
+  unsigned d0 = rd(0, 5, A_CTX_STATUS);
+  unsigned d1 = rd(1, 5, A_CTX_STATUS);
+  unsigned d2 = rd(2, 0, A_CTX_STATUS);
+  check(refused == 0x09 && (d0 & ST_CLEAR_FLAGS_T) == 0 && (d1 & ST_CLEAR_FLAGS_T) == ST_CLEAR_BUSY &&
+            (d2 & ST_CLEAR_FLAGS_T) == ST_CLEAR_DONE && ((d2 >> 12) & 0xFu) == 2u &&
+            rd(2, 3, A_CTX_WIN(2, 100)) == 0,
+        "CLEAR cut on its step: rows in crossing 1, CLEAR_DONE from (2, 0)");
+
+  /* no command cut: a CTX_CMD in crossing 0 of the new lock is accepted as usual */
+  cx_reset();
+  cx_to(3);
+  trl_model_phase_restart(3, 4);
+  cx = -1;
+  check(wr(0, 4, A_CTX_CMD, CMD(QUARANTINE, 1)) == 0,
+        "no command cut: a CTX_CMD in crossing 0 of the new lock accepted");
 }
 
 /* J7: flips while unlocked after a restart (no strobe for thousands of cycles) are corrected by
@@ -2675,6 +2821,8 @@ int main(void) {
   test_phase_jump();
   test_relock_armed();
   test_relock_check();
+  test_relock_check_complete();
+  test_relock_cmd();
   test_relock_scrub();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
