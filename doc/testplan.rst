@@ -368,6 +368,23 @@ relock_check     both   phase-jump review case J4: eight check passes cut on row
                         two-bit flip in a staging row-9 word (CHECK_UNCORR); CTX_STATUS on (1, 4)
                         CHECKING, the result LOADING with the code, ABORT, the bank kept. In the
                         list: small seeds 1, 2, large seed 101
+relock_redo      both   cut-work table, check pass: five passes of good images cut on rows 9, 8,
+                        6, 3 and 0, a staging word of row 5 changed on (0, 0) of the new lock:
+                        the pass cut on its last row complete (ARMED in crossing 3), the others
+                        run again in crossing 0 (CHECK_CRC in crossing 3); ABORT to IDLE. In the
+                        list: small seeds 1, 2, large seed 101
+relock_cmd       both   phase-jump review case J6: STAGE, COMMIT, ABORT, QUARANTINE and CLEAR, each
+                        requested on (j, p) and its step j cut by a forced value or a jump on
+                        (j+1, 0), on (j, 9), or on (j, q), p < q <= 8, with the write pending;
+                        ERR_CODE cleared while unlocked. After the relock: a QUARANTINE requested
+                        in crossing 0 refused (CMD_REFUSED in the answer and ERR_CODE, MOD_STATE
+                        unchanged); a probe on (1, 0) answered as the command at step 0 leaves the
+                        store (ABORT after STAGE, ALIGN_DELAY refused ALIGN_ACTIVE after COMMIT,
+                        STAGE after ABORT, CLEAR after QUARANTINE, QUARANTINE after CLEAR);
+                        CLEAR_BUSY in crossing 1 and not in 2 after STAGE and CLEAR, the zeroed
+                        bank's rows; one restart with nothing cut, its crossing-0 command
+                        accepted. Every frame from crossing 6 against the model. In the list:
+                        small seeds 1, 2, large seed 101
 relock_scrub     small  phase-jump review case J7: three restarts each followed by 4,100..5,000
                         cycles without a strobe; six single-bit flips per span in distinct banks
                         and rows (staging too), spread from the second unlocked cycle to 600
@@ -701,7 +718,7 @@ phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed
 relock_offphase, relock_upset,                         and timed to the cut work
 relock_jump, relock_noise, relock_unlocked,
 relock_lock, relock_armed, relock_check,
-relock_scrub
+relock_scrub, relock_redo, relock_cmd
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

@@ -366,6 +366,9 @@ module trl_ctx_checker
   logic [COMMIT_STATE_BITS-1:0] rq_state_q;  // state at the request
   logic [1:0] rq_abort_q;  // 1 ABORT, 2 QUARANTINE of the target, requested in CHECKING or ARMED
   logic rq_swap_q;  // SWAP entered while such a request was outstanding
+  logic rq_locked_q;  // requested while locked: an answer after a forced value still counts
+  logic cut_q;  // a forced value since the last step: a command pending now had its step cut
+  logic cut_wait;  // a cut command waits for step 0 of the new lock: CTX_CMD refused
 
   // Tracked context state: TARGET, clear busy windows, pending commands.
   logic [MODULE_IDX_BITS-1:0] target_q;  // CTX_STATUS.TARGET outside IDLE
@@ -398,7 +401,8 @@ module trl_ctx_checker
   function automatic logic [7:0] ctx_write_code(
       input logic [REG_ADDR_BITS-1:0] a, input logic [DATA_BITS-1:0] d,
       input logic [COMMIT_STATE_BITS-1:0] s, input logic [MODULE_IDX_BITS-1:0] t,
-      input logic [NUM_MODULES-1:0] q, input logic clear_busy, input logic write_busy);
+      input logic [NUM_MODULES-1:0] q, input logic clear_busy, input logic write_busy,
+      input logic cmd_cut);
     logic [7:0] code;
     int unsigned op;
     int unsigned arg;
@@ -440,6 +444,7 @@ module trl_ctx_checker
         end
         default: code = ERR_CMD_REFUSED;
       endcase
+      if (cmd_cut) code = ERR_CMD_REFUSED;  // Phase restart, cut work
     end else if (a == REG_CTX_STATUS) begin
       code = ERR_READ_ONLY;
     end else if (a == REG_STAGE_CRC) begin
@@ -484,6 +489,9 @@ module trl_ctx_checker
   assign req_checked = req_wr && settled && (is_ctx_addr(req_addr_i) || is_align_addr(req_addr_i));
   assign clear_maybe = clear_sure_q || clear_unsure_q != '0;
   assign step_now = xing_start_i && locked_i;
+  // a command whose step a forced value cut is applied at step 0 of the new lock; a CTX_CMD
+  // requested before that step's cycle is refused (on that cycle it sees the command applied)
+  assign cut_wait = cut_q && cmd_pend_q != '0 && !step_now;
   assign cur_x = step_now ? xcnt_q + 1'b1 : xcnt_q;
   assign wb_sure = wb_valid_q && !wb_p9_q && wb_xing_q == cur_x;
   assign wb_maybe = wb_sure || (wb_valid_q && wb_p9_q && wb_xing_q + 1'b1 == cur_x);
@@ -532,8 +540,8 @@ module trl_ctx_checker
     for (int i = 0; i < 8; i++) begin
       v = '{st, target_q, i[0] ? quar_q1 : quar, i[1] ? clear_maybe : clear_sure_q};
       if (cmd_now) v = with_cmd(v, applied_data);
-      codes_now[i] =
-          ctx_write_code(req_addr_i, req_wdata_i, v.s, v.t, v.q, v.cb, i[2] ? wb_maybe : wb_sure);
+      codes_now[i] = ctx_write_code(req_addr_i, req_wdata_i, v.s, v.t, v.q, v.cb,
+                                    i[2] ? wb_maybe : wb_sure, cut_wait);
     end
   end
 
@@ -548,7 +556,8 @@ module trl_ctx_checker
         target_q,
         i[0] ? quar_q1 : quar,
         i[1] ? clear_maybe : clear_sure_q,
-        i[2] ? wb_maybe : wb_sure
+        i[2] ? wb_maybe : wb_sure,
+        cut_wait
       );
     end
   end
@@ -574,7 +583,7 @@ module trl_ctx_checker
     end
   end
 
-  assign rsp_cmd = rsp_valid_i && rq_pend_q && rq_write_q && rsp_ok_i && locked_i &&
+  assign rsp_cmd = rsp_valid_i && rq_pend_q && rq_write_q && rsp_ok_i && rq_locked_q &&
       rq_addr_q == REG_CTX_CMD;
   assign rsp_apply = rsp_cmd && (rq_steps_q == 2'd0 || (step_now && rq_steps_q == 2'd1));
 
@@ -1261,6 +1270,8 @@ module trl_ctx_checker
       rq_state_q <= CS_IDLE;
       rq_abort_q <= '0;
       rq_swap_q <= 1'b0;
+      rq_locked_q <= 1'b0;
+      cut_q <= 1'b0;
       target_q <= '0;
       clear_sure_q <= 1'b0;
       clear_unsure_q <= '0;
@@ -1275,6 +1286,8 @@ module trl_ctx_checker
       abort_cmd_applied_q <= 1'b0;
     end else begin
       if (step_now) xcnt_q <= xcnt_q + 1'b1;
+      if (forced) cut_q <= 1'b1;
+      else if (step_now) cut_q <= 1'b0;
       xst_q <= xst_now;
       if (cmd_apply != '0) apply_age_q <= '0;
       else if (apply_age_q != '1) apply_age_q <= apply_age_q + 1'b1;
@@ -1303,6 +1316,7 @@ module trl_ctx_checker
         rq_state_q <= st;
         rq_abort_q <= req_abort;
         rq_swap_q <= 1'b0;
+        rq_locked_q <= locked_i;
       end else if (rq_pend_q) begin
         rq_post_q <= 1'b0;
         if (rq_post_q) rq_codes_q[15:8] <= codes_post;
@@ -1319,7 +1333,7 @@ module trl_ctx_checker
       if (forced) wb_valid_q <= 1'b0;  // a pending write commits on the next cycle (Phase restart)
       if (rsp_valid_i && rq_pend_q) begin
         rq_pend_q <= 1'b0;
-        if (rq_write_q && rsp_ok_i && locked_i) begin
+        if (rq_write_q && rsp_ok_i && locked_i && !forced) begin  // forced: commits next cycle
           wb_valid_q <= 1'b1;
           wb_p9_q <= rq_phase_q == PHASE_BITS'(LAST_PHASE);
           wb_xing_q <= rq_xing_q;

@@ -1,6 +1,7 @@
 // Second round of the phase rule (Phase-jump review J1, J4, J5, J7): lock only on a code of the
 // table with noise on sender phase 5, an ARMED commit across a restart, a check pass cut on its
-// rows with a row-9-only failure, and the scrub while unlocked. Expected values from the model.
+// rows (a row-9-only failure; a staging change after the cut), the scrub while unlocked.
+// Expected values from the model.
 
 // Register addresses (16 bits) and codes (8 bits) of the package are passed as int.
 /* verilator lint_off WIDTHEXPAND */
@@ -238,8 +239,9 @@ task automatic test_relock_armed();
 endtask
 
 // ---------------------------------------------------------------- J4: check pass cut on a row
-// A check pass cut on its last row (k+2, 1) and on earlier rows, by forced values and jumps: the
-// pass again in crossing 0, its result at step 1. The images fail only on row 9: word 0 of row 9
+// A check pass cut on its last row (k+2, 1) and on earlier rows, by forced values and jumps: cut
+// on its last row the pass is complete, cut earlier it runs again in crossing 0; either way its
+// result at step 1. The images fail only on row 9: word 0 of row 9
 // not zero (CHECK_RANGE, the CRC right) or an uncorrectable word in row 9 (CHECK_UNCORR), so a
 // result taken before row 9 would pass or give CHECK_CRC. CTX_STATUS on (1, 4) still CHECKING.
 task automatic check_case(input int n, input int cut_row, input bit uncorr);
@@ -285,6 +287,45 @@ task automatic check_case(input int n, input int cut_row, input bit uncorr);
   reg_read(REG_ERR_CODE, v);
 endtask
 
+// A pass of a good image cut on cut_row, a staging word of row 5 changed on (0, 0) of the new lock
+// (read again at the end of (0, 5)): a complete pass does not see it (ARMED at step 1), a redone
+// one does (CHECK_CRC at step 1).
+task automatic check_held_case(input int n, input int cut_row);
+  /*verilator no_inline_task*/
+  int unsigned img[CTX_IMAGE_WORDS];
+  int unsigned changed[CTX_IMAGE_WORDS];
+  int unsigned v;
+  int m;
+  int k;
+  int j;
+  int c;
+  string what;
+  what = $sformatf("relock_redo %0d (row %0d, staging changed in crossing 0)", n, cut_row);
+  m = lcg_range(rng, 0, NUM_MODULES - 1);
+  make_image(32'h3E80 + n, -1, img);
+  stage_open(m);
+  stage_fill(img, 0);
+  commit_at(m, xing + 2, k, j);
+  c = 10 * (k + 1) + cut_row + 2;
+  relock2_restart(what, c / CYCLES_PER_XING, c % CYCLES_PER_XING, (n % 2 == 0) ? -1 : 1, 0, 0,
+                  FC_IDLE);
+  for (int w = 0; w < CTX_IMAGE_WORDS; w++) changed[w] = img[w];
+  changed[5 * CTX_WORDS + CTX_WORDS - 1] ^= 32'h1;  // bias of latent 6: in range, CRC differs
+  bank_load(STAGING_BANK, changed);  // lands in (0, 0)
+  run_to(3, 2);
+  ctx_status(v);
+  if (cut_row == 9 && st_of(v) != CS_ARMED)
+    fail($sformatf("%s: CTX_STATUS %08h in crossing 3, the complete pass gives ARMED", what, v));
+  if (cut_row != 9 && (st_of(v) != CS_LOADING || result_of(v) != ERR_CHECK_CRC))
+    fail($sformatf("%s: CTX_STATUS %08h in crossing 3, the redone pass gives CHECK_CRC", what, v));
+  if (st_of(v) == CS_ARMED) begin
+    ctx_cmd(CTX_OP_ABORT, 0, 0);
+    poll_state(CS_LOADING, 4, v);
+  end
+  ctx_cmd(CTX_OP_ABORT, 0, 0);
+  poll_state(CS_IDLE, 4, v);
+endtask
+
 task automatic test_relock_check();
   /*verilator no_inline_task*/
   int rows[4] = '{9, 8, 5, 0};
@@ -303,8 +344,28 @@ task automatic test_relock_check();
       run_xings(lcg_range(rng, 2, 6));
     end
   end
-  $display("FIGURE relock_check: %0d check passes cut on rows 9, 8, 5 and 0 (%0d by jumps), images failing on row 9 only (range, then ECC): each pass redone in crossing 0, its result at step 1 as the model gives",
+  $display("FIGURE relock_check: %0d check passes cut on rows 9, 8, 5 and 0 (%0d by jumps), images failing on row 9 only (range, then ECC): each result at step 1 (the row-9 cut complete, the others redone in crossing 0) as the model gives",
            n, relock2_jumps);
+endtask
+
+// Cut-work table: a pass cut on its last row is complete, one cut before it runs again in
+// crossing 0. Good images, passes cut on rows 9, 8, 6, 3 and 0, a row-5 staging word changed on
+// (0, 0) of the new lock: ARMED for the row-9 cut, CHECK_CRC for the others.
+task automatic test_relock_redo();
+  /*verilator no_inline_task*/
+  int rows[5] = '{9, 8, 6, 3, 0};
+  set_traffic(TR_MIX, 0.4, 0.0);
+  tr_mode[0] = TR_SAT;
+  set_fc_rates(0.0, 0.1, 0.0, 0.0);
+  fc_no_bcr = 1;
+  set_state('0, '0);
+  run_xings(4);
+  foreach (rows[i]) begin
+    check_held_case(i, rows[i]);
+    run_xings(lcg_range(rng, 2, 6));
+  end
+  $display("FIGURE relock_redo: %0d check passes of good images cut on rows 9, 8, 6, 3 and 0 (%0d by jumps), a row-5 staging word changed on (0, 0) of the new lock: the row-9 pass complete (ARMED), the others redone in crossing 0 (CHECK_CRC) as the model gives",
+           $size(rows), relock2_jumps);
 endtask
 
 // ---------------------------------------------------------------- J7: scrub while unlocked
@@ -436,7 +497,7 @@ endtask
 
 function automatic bit relock2_test_known(input string name);
   return name == "relock_lock" || name == "relock_armed" || name == "relock_check" ||
-         name == "relock_scrub";
+         name == "relock_scrub" || name == "relock_redo";
 endfunction
 
 task automatic run_relock2_test(input string name);
@@ -447,6 +508,7 @@ task automatic run_relock2_test(input string name);
     start(CTX_POSITIVE, 2, FC_IDLE);
     if (name == "relock_armed") test_relock_armed();
     else if (name == "relock_check") test_relock_check();
+    else if (name == "relock_redo") test_relock_redo();
     else test_relock_scrub();
   end
   finish_test();

@@ -192,6 +192,7 @@ module tb_top;
   reg_op        reg_cur = null;
   int           reg_wait = 0;
   int           next_write_xing = 0;  // first crossing a new write may be requested in
+  bit           reg_unlocked = 0;  // a test's access while unlocked after a restart (relock_cmd)
   bit           write_commit_xing[int];  // crossings that end with the commit of a write
   logic         bd_req_valid = 1'b0;
   logic         bd_req_write = 1'b0;
@@ -1064,7 +1065,7 @@ module tb_top;
       return;
     end
     if (reg_q.size() == 0 && reg_path == PATH_I2C) bd_force = 0;
-    if (!locked || reg_q.size() == 0) return;
+    if ((!locked && !reg_unlocked) || reg_q.size() == 0) return;
     op = reg_q[0];
     if (!bus_free()) return;  // transfers on the pins go first
     ready = op.at_xing < 0 || xing > op.at_xing || (xing == op.at_xing && phase >= op.at_phase);
@@ -1307,6 +1308,7 @@ module tb_top;
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
   `include "tb_tests_relock.svh"  // writes trl_fc's phase copies
   `include "tb_tests_relock2.svh"  // writes trl_fc's phase copies, peeks bank words
+  `include "tb_tests_relock3.svh"  // writes trl_fc's phase copies
 `endif
 `endif
   `include "tb_tests_cover.svh"
@@ -1366,6 +1368,7 @@ module tb_top;
              test_name == "relock_unlocked")
       run_relock_test(test_name);  // in tb_tests_relock.svh
     else if (relock2_test_known(test_name)) run_relock2_test(test_name);  // in tb_tests_relock2.svh
+    else if (test_name == "relock_cmd") run_relock3_test(test_name);  // in tb_tests_relock3.svh
 `endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
