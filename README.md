@@ -177,15 +177,16 @@ Weaknesses found:
   crossing; one that strobes only for commands leaves the block unlocked after a restart until
   its next strobe (J3) and has no guard against noise strobes with codes of the table in step
   with the crossing (J2, not run); a noise strobe carrying a code of the table still ends an
-  off-phase run; a context write whose step a forced value cuts is not specified (J6; tests place
-  none there). A clear cut by a restart rewrites row 0 on every unlocked cycle (the units cannot
+  off-phase run; a cut CTX_CMD applies at step 0 of the new lock (J6, `relock_cmd`), but a
+  STAGE_WIN write whose step a forced value cuts is not specified (tests place none there). A
+  clear cut by a restart rewrites row 0 on every unlocked cycle (the units cannot
   see the cycle (0, 0) the specification names): a two-bit flip put into that row while
   unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
-- Phase jumps and restarts: a check pass cut on its last row's cycle gives its result at step 1
-  of the new lock from the cut pass (all its rows were read before the forced value), not from a
-  pass run again as the cut-work table words it; the specification's rows (0, 2)..(1, 1) of
-  that pass are not checked against trl_ctx's first rows after a relock. A transient on trl_fc's
+- Phase jumps and restarts: a check pass cut before its last row does not read a staging word
+  changed in crossing 0 of the new lock before its row's presentation there, so its result is not
+  that of the pass run again (`relock_redo`, failing tests above); one cut on its last row's
+  cycle is complete, as specified. A transient on trl_fc's
   voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
