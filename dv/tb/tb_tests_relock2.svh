@@ -354,6 +354,8 @@ endtask
 task automatic test_relock_redo();
   /*verilator no_inline_task*/
   int rows[5] = '{9, 8, 6, 3, 0};
+  int only_row = -1;  // +REDO_ROW=r: every pass cut on row r (the draws stay)
+  void'($value$plusargs("REDO_ROW=%d", only_row));
   set_traffic(TR_MIX, 0.4, 0.0);
   tr_mode[0] = TR_SAT;
   set_fc_rates(0.0, 0.1, 0.0, 0.0);
@@ -361,7 +363,7 @@ task automatic test_relock_redo();
   set_state('0, '0);
   run_xings(4);
   foreach (rows[i]) begin
-    check_held_case(i, rows[i]);
+    check_held_case(i, (only_row >= 0 && only_row <= 9) ? only_row : rows[i]);
     run_xings(lcg_range(rng, 2, 6));
   end
   $display("FIGURE relock_redo: %0d check passes of good images cut on rows 9, 8, 6, 3 and 0 (%0d by jumps), a row-5 staging word changed on (0, 0) of the new lock: the row-9 pass complete (ARMED), the others redone in crossing 0 (CHECK_CRC) as the model gives",
