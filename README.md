@@ -158,11 +158,12 @@ Not yet built or not yet run:
   tests (`ctx_clear_phase`, `ctx_clear_offset`, `ctx_abort_armed`); a walk on every phase passed
   seeds 1..10 on a scratch copy and is not in the list.
 
-Failing tests (`dv/tests/known_fail.txt`; found and fixed this landing: Sign-off figures, Tests
-and targets):
-- `relock_check` and `small/restart_miss`: a check pass cut on its last row's cycle gave its result
-  at step 0 of the new lock; trl_ctx_commit's fix (large/restart_ctx seed 101 passes with it) came
-  after these runs, which were not rerun on the merged RTL before the landing.
+Failing tests (`dv/tests/known_fail.txt`):
+- `relock_redo`: a check pass cut on rows 3..8 (forced on (k+1, 5)..(k+2, 0)) is not run again
+  over its rows in crossing 0 (Interface specification, Phase restart, cut work): a staging word
+  of row 5 changed on (0, 0) of the new lock is not read, so the commit is ARMED in crossing 3
+  where the table gives CHECK_CRC. Cuts on rows 0..2 and on the last row's cycle are right (small
+  seed 1 with `+REDO_ROW=r`, each row; seeds 1 and 2 of the list fail on their row-8 cut).
 
 Missed or unmeasured targets:
 - CI time on 2 cores: not measured; at least 77 minutes from the CPU time (9,241 s), inside the
@@ -183,11 +184,10 @@ Weaknesses found:
   see the cycle (0, 0) the specification names): a two-bit flip put into that row while
   unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
-- Phase jumps and restarts: a check pass cut before its last row does not read a staging word
-  changed in crossing 0 of the new lock before its row's presentation there, so its result is not
-  that of the pass run again (`relock_redo`, failing tests above); one cut on its last row's
-  cycle is complete, as specified. A transient on trl_fc's
-  voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
+- Phase jumps and restarts: a check pass cut on rows 3..8 does not read a staging word changed in
+  crossing 0 of the new lock before its row's presentation there, so its result is not that of
+  the pass run again (`relock_redo`, failing tests above); one cut on its last row's cycle is
+  complete, as specified. A transient on trl_fc's voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
 - Single-copy pipeline flops (trl_in with its decode select and pattern load, trl_mac's per-lane
