@@ -371,8 +371,9 @@ relock_check     both   phase-jump review case J4: eight check passes cut on row
 relock_redo      both   cut-work table, check pass: five passes of good images cut on rows 9, 8,
                         6, 3 and 0, a staging word of row 5 changed on (0, 0) of the new lock:
                         the pass cut on its last row complete (ARMED in crossing 3), the others
-                        run again in crossing 0 (CHECK_CRC in crossing 3); ABORT to IDLE. In the
-                        list: small seeds 1, 2, large seed 101
+                        run again in crossing 0 (CHECK_CRC in crossing 3); ABORT to IDLE;
+                        ``+REDO_ROW=r`` cuts every pass on row r. In the list: small seeds 1, 2,
+                        large seed 101
 relock_cmd       both   phase-jump review case J6: STAGE, COMMIT, ABORT, QUARANTINE and CLEAR, each
                         requested on (j, p) and its step j cut by a forced value or a jump on
                         (j+1, 0), on (j, 9), or on (j, q), p < q <= 8, with the write pending;
