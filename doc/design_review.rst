@@ -384,7 +384,8 @@ a code of the table.
        on the step's cycle (k+1, 0), which the table does not name. In locked running a
        command waits only on its step's cycle, so no other acceptance changes. trl_ctx_commit's bound checker: a
        committed command is never overwritten before its step, the command applied at a step
-       is the one committed last.
+       is the one committed last. A STAGE_WIN write is refused (STAGE_CLOSED) under the same
+       rule while a committed staging write waits for its step (trl_ctx_acc).
      - not run
    * - J7
      - The scrub while unlocked (phase 0) is not stated: one row only would be visited.

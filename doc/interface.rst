@@ -182,13 +182,17 @@ CHECKING, before the pass's    the pass again in crossing 0: rows presented (0, 
 last row                       result at step 1
 CHECKING, on the cycle of its  the pass is complete (every row was read): its result at step 1
 last row (k+2, 1)
-COPY, on or before its last    the copy again in crossing 0: staging rows presented
-row's write                    (0, 1)..(1, 0), each written a cycle later
+COPY, on or before its last    the copy again from crossing 0: staging rows presented
+row's write                    (0, 1)..(1, 2), each written a cycle later (the rows presented
+                               on (0, 1) and (0, 2) were read unlocked; rows 9 and 0 come
+                               round on (1, 1) and (1, 2))
 a clear with rows written and  all ten rows again in crossing 0, row r at the end of (0, r);
 not done (CLEAR b, the STAGE   CLEAR_BUSY until then, CLEAR_DONE from (1, 0)
 or RETURN zeroing)
 a CTX_CMD accepted and its     applied at step 0 of the new lock; a CTX_CMD requested in
 step cut                       crossing 0 of the new lock is refused (CMD_REFUSED)
+a STAGE_WIN write accepted     stored at step 0 of the new lock; a STAGE_WIN write requested
+and its step cut               in crossing 0 of the new lock is refused (STAGE_CLOSED)
 =============================  =================================================================
 
 Outputs until the bound: the lane frame being sent is cut; ``lane_data_o`` and ``lane_sof_o`` are
@@ -392,8 +396,8 @@ COMMIT m applied at step k:
 * **ARMED**: at the first step j >= k + 3 with BC(j) = 0 (an orbit boundary), SWAP: from frame
   j on, m's frames select staging and m is no longer quarantined (if it was).
 * **SWAP, COPY, RETURN**: once the last frame of m with the old select has left S4, staging is
-  copied into m's bank in one crossing (corrected data re-encoded, the raw codeword where
-  uncorrectable); from a later frame m selects its own bank again; once the last staging-select
+  copied into m's bank in one crossing (the stored codeword, corrected data re-encoded where
+  corrected); from a later frame m selects its own bank again; once the last staging-select
   frame has left S4, staging is zeroed, STATE = IDLE and RESULT = COMMITTED (or POISON_SWAPPED,
   below). STATE is IDLE within 16 crossings of the SWAP. The copy is equal to staging, so output
   does not change at COPY or RETURN.

@@ -22,7 +22,7 @@ module trl_ctx
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(CTX_ROWS - 1);
   localparam int unsigned TARGET_FIELD_BITS = 4;
   localparam int unsigned CLEAR_BANK_FIELD_BITS = 4;
-  localparam int unsigned MISMATCHES = 12;
+  localparam int unsigned MISMATCHES = 13;
 
   typedef logic [CTX_WORDS-1:0][CODEWORD_BITS-1:0] row_code_t;
   typedef logic [CTX_WORDS-1:0][DATA_BITS-1:0] row_data_t;
@@ -82,6 +82,7 @@ module trl_ctx
   rows_t                rows_q;
   rows_t                rows_d;
   logic                 step;
+  logic                 run;  // locked, phase 0..9: cut work may run (Phase restart)
   logic                 stamp;
   logic  [ROW_BITS-1:0] free_row_next;
   logic  [ROW_BITS-1:0] next_row;  // row read next cycle, decoded this cycle
@@ -90,6 +91,7 @@ module trl_ctx
   logic  [ROW_BITS-1:0] rd_row;  // row read this cycle by every bank
 
   assign step = timing.xing_start && rows_q.was_locked;
+  assign run = timing.locked && (timing.phase <= LAST_PHASE);
   assign stamp = timing.locked && (timing.phase == STAMP_PHASE);
 
   // ---------------------------------------------------------------- phase control
@@ -294,11 +296,23 @@ module trl_ctx
     );
   end
 
+  // Uncorrectable flags drive quarantine, ABORT_UNCORR, POISON_SWAPPED and the check: control,
+  // so triplicated and voted. A SET in a decoder still loads all three copies.
+  trl_tmr_reg #(
+      .WIDTH($bits(dec_uncorr))
+  ) u_dec_uncorr (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (dec_uncorr),
+      .q_o       (dec_uncorr_q),
+      .mismatch_o(mismatch[12])
+  );
+
   // Decode register: datapath, no reset (flags are masked until clear_done).
   always_ff @(posedge clk_i) begin
-    dec_data_q   <= dec_data;
-    dec_corr_q   <= dec_corr;
-    dec_uncorr_q <= dec_uncorr;
+    dec_data_q <= dec_data;
+    dec_corr_q <= dec_corr;
     for (int unsigned w = 0; w < CTX_WORDS; w++) begin
       stage_check_q[w] <= raw_code[STAGING_BANK][w][CODEWORD_BITS-1:DATA_BITS];
     end
@@ -313,6 +327,7 @@ module trl_ctx
   logic [     ROW_BITS-1:0] clr_wr_row;
   logic                     copy_wr_q;  // copy of the staging row presented last cycle
   logic                     copy_now;
+  logic                     copy_wr;  // the copy takes the target's port this cycle
   logic                     swr_en;
   logic [     ROW_BITS-1:0] swr_row;
   logic [    CTX_WORDS-1:0] swr_mask;
@@ -329,6 +344,9 @@ module trl_ctx
       .mismatch_o(mismatch[6])
   );
 
+  // None on the forced cycle's edge or while unlocked (Phase restart, cut work).
+  assign copy_wr = copy_wr_q && run && commit_target.valid;
+
   // One port per bank: post-reset clear, clear engine, copy, staging word write, then the scrub
   // write-back, which is dropped when the port is taken (its word is read again in 10 cycles).
   always_comb begin
@@ -344,8 +362,7 @@ module trl_ctx
         wr_row[b] = ROW_BITS'(clear_step);
       end else if (clr_wr_en && (clr_job_bank == BANK_IDX_BITS'(b))) begin
         wr_row[b] = clr_wr_row;
-      end else if ((b < NUM_MODULES) && copy_wr_q && commit_target.valid
-                   && (32'(commit_target.target) == b)) begin
+      end else if ((b < NUM_MODULES) && copy_wr && (32'(commit_target.target) == b)) begin
         wr_row[b]  = wb_row[STAGING_BANK];
         wr_data[b] = wb_code[STAGING_BANK];
       end else if ((b == STAGING_BANK) && swr_en) begin
@@ -479,6 +496,7 @@ module trl_ctx
       .rst_tmr_ni      (rst_tmr_ni),
       .step_i          (step),
       .open_i          (open),
+      .run_i           (run),
       .bc_zero_i       (timing.bc_zero_next),
       .orbit_len_i     (cfg.orbit_len),
       .cmd_req_i       (acc.req_wdata),

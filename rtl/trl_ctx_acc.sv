@@ -139,6 +139,7 @@ module trl_ctx_acc
   swr_t                      swr_q;
   swr_t                      swr_d;
   logic     [CHECK_BITS-1:0] swr_check;
+  logic                      swr_waiting;
   logic     [           2:0] mismatch;
 
   assign req_sel = decode(req_addr_i);
@@ -150,13 +151,18 @@ module trl_ctx_acc
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------- write checks
+  // A staging write whose step a phase restart cut waits for step 0 of the new lock; a request
+  // before that step would commit over it (Phase restart, cut work). Locked running never waits:
+  // a write commits at the end of phase 9 and swr_q is valid only on its step's cycle.
+  assign swr_waiting = swr_q.valid && !step_i;
+
   always_comb begin
     unique case (req_sel.kind)
       AK_CMD:       wr_err_o = cmd_ok_i ? ERR_NONE : ERR_CMD_REFUSED;
       AK_STATUS:    wr_err_o = ERR_READ_ONLY;
       AK_CRC:       wr_err_o = stage_open_i ? ERR_NONE : ERR_STAGE_CLOSED;
       AK_WIN:       wr_err_o = ERR_BANK_ACTIVE;
-      AK_STAGE_WIN: wr_err_o = stage_open_i ? ERR_NONE : ERR_STAGE_CLOSED;
+      AK_STAGE_WIN: wr_err_o = (stage_open_i && !swr_waiting) ? ERR_NONE : ERR_STAGE_CLOSED;
       default:      wr_err_o = ERR_RESERVED_ADDR;
     endcase
   end

@@ -9,6 +9,7 @@ module trl_ctx_commit
     input tmr_rst_t rst_tmr_ni,  // one per TMR copy
     input logic step_i,  // step k: the edge ending (k+1, 0)
     input logic open_i,  // locked, post-reset clear done
+    input logic run_i,  // locked and a phase in 0..9: the cut work may run (Phase restart)
     input logic bc_zero_i,  // with step_i: BC(k) == 0
     input logic [BC_BITS-1:0] orbit_len_i,
     // CTX_CMD and STAGE_CRC writes
@@ -37,7 +38,7 @@ module trl_ctx_commit
     input logic [ROW_BITS-1:0] stage_row_i,
     input logic [CTX_WORDS-1:0][DATA_BITS-1:0] stage_data_i,
     input logic [CTX_WORDS-1:0] stage_uncorr_i,
-    output logic copy_o,  // staging row presented now is copied
+    output logic copy_o,  // staging row presented now is copied, written next cycle if run_i
     // clear engine
     input logic clear_busy_i,
     input logic clear_free_i,
@@ -148,7 +149,7 @@ module trl_ctx_commit
   logic          [                  7:0] check_code;
   logic                                  swap_block;
   logic                                  apply;
-  logic          [                  9:0] mismatch;
+  logic          [                 10:0] mismatch;
   logic          [      CTX_OP_BITS-1:0] req_op;
   logic          [     CTX_ARG_BITS-1:0] req_arg;
   logic                                  busy_now;
@@ -495,6 +496,44 @@ module trl_ctx_commit
   assign pass_cut = cut_hist_q.open && !open_i && cut_hist_q.step_2 && (st_q == CS_CHECKING)
       && flags_q.chk_run;
 
+  // A COPY cut on or before its last row's write (F on (j+5, 1), after step j+4) copies again
+  // from the first locked cycle. Rows presented on (0, 1) and (0, 2) were read unlocked, so the
+  // redo runs to (1, 2), where rows 9 and 0 come round (cut_hist_q.step_2 high).
+  logic seq_on;
+  logic copy_rows;  // cnt_q in the COPY crossing, or its last write's cycle after step j+4
+  logic copy_cut;
+  logic copy_redo_q;
+  logic copy_redo_d;
+
+  assign seq_on = in_seq(st_q) && flags_q.seq_ok;
+  assign copy_rows = (cnt_q == COPY_STEP)
+      || ((cnt_q == COPY_STEP + CNT_BITS_X'(1)) && cut_hist_q.step_2);
+  assign copy_cut = cut_hist_q.open && !open_i && seq_on
+      && (copy_redo_q || ((st_q == CS_COPY) && copy_rows));
+
+  always_comb begin
+    copy_redo_d = copy_redo_q;
+    if (copy_cut) begin
+      copy_redo_d = 1'b1;
+    end else if (!seq_on || (run_i && cut_hist_q.step_2)) begin
+      copy_redo_d = 1'b0;
+    end
+  end
+
+  trl_tmr_reg #(
+      .WIDTH(1)
+  ) u_copy_redo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (copy_redo_d),
+      .q_o       (copy_redo_q),
+      .mismatch_o(mismatch[10])
+  );
+
+  // Nothing is copied from the forced cycle to the relock: run_i here and at the write.
+  assign copy_o = run_i && seq_on && (((st_q == CS_COPY) && (cnt_q == COPY_STEP)) || copy_redo_q);
+
   // Steps since entering CHECKING, ARMED or SWAP; 0 in IDLE and LOADING.
   always_comb begin
     cnt_d = cnt_q;
@@ -607,7 +646,6 @@ module trl_ctx_commit
   assign target_valid_d_o = tv_d;
   assign target_d_o       = tgt_d;
 
-  assign copy_o           = (st_q == CS_COPY) && flags_q.seq_ok && (cnt_q == COPY_STEP);
   assign clear_start_o    = clr_start;
   assign clear_cmd_o      = clr_cmd;
   assign clear_bank_o     = clr_bank;

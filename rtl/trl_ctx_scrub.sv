@@ -4,7 +4,7 @@
 module trl_ctx_scrub
   import trl_pkg::*;
 #(
-    parameter bit KEEP_RAW = 1'b0  // staging: uncorrectable words keep their stored check bits (copy)
+    parameter bit KEEP_RAW = 1'b0  // staging: words not corrected keep their stored check bits (copy)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,7 +19,7 @@ module trl_ctx_scrub
     input logic [CTX_WORDS-1:0][DATA_BITS-1:0] data_i,  // presented, corrected
     input logic [CTX_WORDS-1:0] corr_i,
     input logic [CTX_WORDS-1:0] uncorr_i,
-    input logic [CTX_WORDS-1:0][CHECK_BITS-1:0] raw_check_i,  // stored (KEEP_RAW)
+    input logic [CTX_WORDS-1:0][CHECK_BITS-1:0] raw_check_i,  // as stored (KEEP_RAW)
     input logic wb_on_i,  // write-backs allowed
     input logic count_i,  // events count
     output logic wb_req_o,  // a write-back is due now
@@ -96,12 +96,14 @@ module trl_ctx_scrub
         .check_o(enc_check[w])
     );
 
+    // A clean or uncorrectable word is copied as stored, so an upset in the single-copy decode
+    // register leaves a correctable error in the copy, not a valid wrong codeword.
     if (KEEP_RAW) begin : g_raw
-      assign code_d[w] = {uncorr_i[w] ? raw_check_i[w] : enc_check[w], data_i[w]};
+      assign code_d[w] = {corr_i[w] ? enc_check[w] : raw_check_i[w], data_i[w]};
     end else begin : g_enc
       assign code_d[w] = {enc_check[w], data_i[w]};
       /* verilator lint_off UNUSEDSIGNAL */
-      logic unused_raw;  // own banks never keep an uncorrectable word's check bits
+      logic unused_raw;  // own banks write back corrected words only, re-encoded
       assign unused_raw = ^raw_check_i[w];
       /* verilator lint_on UNUSEDSIGNAL */
     end

@@ -207,6 +207,7 @@ module trl_formal_commit
       .rst_tmr_ni      ({TMR_COPIES{rst_n}}),
       .step_i          (step),
       .open_i          (open_q),
+      .run_i           (locked_q),
       .bc_zero_i       (bc_zero_i),
       .orbit_len_i     (orbit_len_i),
       .cmd_req_i       (cmd_req_i),

@@ -210,14 +210,15 @@ bind trl_ctx trl_ctx_sva u_ctx_sva (
     .l2_word_i        (stream.l2_word),
     .l2_param_i       (stream.l2_param),
     .dec_data_i       (dec_data_q),
-    .copy_wr_i        (copy_wr_q),
+    .copy_wr_i        (copy_wr),
     .clear_wr_i       (clear_wr),
     .clr_wr_en_i      (clr_wr_en),
     .clr_job_bank_i   (clr_job_bank),
     .target_valid_i   (commit_target.valid),
     .target_i         (commit_target.target),
     .swr_en_i         (swr_en),
-    .wb_grant_i       (wb_grant)
+    .wb_grant_i       (wb_grant),
+    .uncorr_copies_i  (u_dec_uncorr.copy_q)
 );
 
 bind trl_regarray trl_regarray_sva #(

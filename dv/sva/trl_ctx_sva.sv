@@ -1,4 +1,5 @@
-// Assertions of trl_ctx, bound to it: streamed row, views, bank-port writers, write-backs.
+// Assertions of trl_ctx, bound to it: streamed row, views, bank-port writers, write-backs, and the
+// triplicated uncorrectable flags.
 module trl_ctx_sva
   import trl_pkg::*;
 (
@@ -23,7 +24,8 @@ module trl_ctx_sva
     input logic                                                      target_valid_i,
     input logic [MODULE_IDX_BITS-1:0]                                target_i,
     input logic                                                      swr_en_i,
-    input logic [    NUM_BANKS-1:0]                                  wb_grant_i
+    input logic [    NUM_BANKS-1:0]                                  wb_grant_i,
+    input logic [   TMR_COPIES-1:0][   NUM_BANKS*CTX_WORDS-1:0]      uncorr_copies_i
 );
   logic                  phase_forced;
   logic                  restart;
@@ -83,6 +85,21 @@ module trl_ctx_sva
       swr_en_i |-> !clear_wr_i && !(clr_wr_en_i && (32'(clr_job_bank_i) == STAGING_BANK)));
   a_copy_into_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_wr_i |-> target_valid_i);
+
+  // No copy write on the forced cycle's edge or while unlocked (Phase restart, cut work).
+  a_copy_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_wr_i |-> locked_i && !phase_forced);
+
+  // The flags behind quarantine and the commit aborts reload every cycle: copies that differ
+  // (one upset) agree again on the next cycle.
+  logic uncorr_copies_differ;
+  assign uncorr_copies_differ = (uncorr_copies_i[0] != uncorr_copies_i[1])
+      || (uncorr_copies_i[1] != uncorr_copies_i[2]);
+
+  a_uncorr_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      uncorr_copies_differ |=> !uncorr_copies_differ);
 
   // A write-back writes only words of the row presented in the previous cycle.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_wb_check

@@ -177,10 +177,10 @@ Weaknesses found:
   crossing; one that strobes only for commands leaves the block unlocked after a restart until
   its next strobe (J3) and has no guard against noise strobes with codes of the table in step
   with the crossing (J2, not run); a noise strobe carrying a code of the table still ends an
-  off-phase run; a context write whose step a forced value cuts is not specified (J6; tests place
-  none there). A clear cut by a restart rewrites row 0 on every unlocked cycle (the units cannot
-  see the cycle (0, 0) the specification names): a two-bit flip put into that row while
-  unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
+  off-phase run; a CTX_CMD or STAGE_WIN write whose step a forced value cuts waits for step 0
+  of the new lock (J6), and no suite test places one there. A clear cut by a restart rewrites
+  row 0 on every unlocked cycle (the units cannot see the cycle (0, 0) the specification names):
+  a two-bit flip put into that row while unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
 - Phase jumps and restarts: a check pass cut on its last row's cycle gives its result at step 1
   of the new lock from the cut pass (all its rows were read before the forced value), not from a
@@ -193,8 +193,12 @@ Weaknesses found:
   phase copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events and its two
   mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
   read snapshot, trl_in's cut-arrival flop and each module's read, decode and load copies of the
-  phase control): an upset spoils one frame, count, deficit update
-  or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a cycle.
+  phase control, trl_ctx's decode register data and corrected flags): an upset spoils one frame,
+  count, deficit update or I2C word (NACKed); the single-copy datapath reset voter can reset the
+  datapath for a cycle. In the COPY an upset of the decode register leaves a correctable error,
+  except on a word corrected in that cycle (re-encoded: a valid wrong codeword, two events). The
+  uncorrectable flags are triplicated, but a SET in a SECDED decoder loads all three copies:
+  the module is quarantined (or the commit aborted or poisoned) as for an uncorrectable word.
 - A backdoor load within 3 cycles after a flip into the same row loses its word to the pending
   scrub write-back (Test access rules so); tests that then commit rewrite the word.
 - The model resolves counters and status per crossing: tests read them a crossing after an event
