@@ -178,8 +178,9 @@ arrival of the cut crossing    beats before the forced cycle as usual (a missing
 commit FSM in any state, a     the steps go on: each entry of the Commit timing table, and a
 module clear's wait            module clear's start s >= u + 4, comes its number of steps after
                                the last, counting only steps made (a cut check pass: next row)
-CHECKING, before the pass's    the pass again in crossing 0: rows presented (0, 2)..(1, 1),
-last row                       result at step 1
+CHECKING, before the pass's    the pass again in crossing 0: rows 1..9 presented (0, 3)..(1, 1)
+last row                       after row 0 as last presented before (0, 3) (the rows presented
+                               on (0, 1) and (0, 2) were read unlocked); result at step 1
 CHECKING, on the cycle of its  the pass is complete (every row was read): its result at step 1
 last row (k+2, 1)
 COPY, on or before its last    the copy again from crossing 0: staging rows presented
