@@ -22,7 +22,12 @@ module trl_ctx
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(CTX_ROWS - 1);
   localparam int unsigned TARGET_FIELD_BITS = 4;
   localparam int unsigned CLEAR_BANK_FIELD_BITS = 4;
-  localparam int unsigned MISMATCHES = 12;
+  localparam int unsigned MISMATCHES = 13;
+  // Units that register their own copy of the step.
+  localparam int unsigned STEP_COMMIT = 0;
+  localparam int unsigned STEP_CLEAR = 1;
+  localparam int unsigned STEP_ACC = 2;
+  localparam int unsigned STEP_UNITS = 3;
 
   typedef logic [CTX_WORDS-1:0][CODEWORD_BITS-1:0] row_code_t;
   typedef logic [CTX_WORDS-1:0][DATA_BITS-1:0] row_data_t;
@@ -81,7 +86,6 @@ module trl_ctx
 
   rows_t                rows_q;
   rows_t                rows_d;
-  logic                 step;
   logic                 stamp;
   logic  [ROW_BITS-1:0] free_row_next;
   logic  [ROW_BITS-1:0] next_row;  // row read next cycle, decoded this cycle
@@ -89,8 +93,37 @@ module trl_ctx
   logic  [ROW_BITS-1:0] first_row;
   logic  [ROW_BITS-1:0] rd_row;  // row read this cycle by every bank
 
-  assign step = timing.xing_start && rows_q.was_locked;
   assign stamp = timing.locked && (timing.phase == STAMP_PHASE);
+
+  // The commit FSM, the clear engine and the access unit each register their own copy of the
+  // step, decoded on the cycle before (a locked phase 9), so the step fans out inside one unit;
+  // triplicated like the state it steps. A forced value is not known a cycle early: phase_live
+  // keeps F from stepping, as the decode did. stamp and open stay decoded from this cycle's lock:
+  // both are 1 on the first locked cycle, which the unlocked cycle before cannot tell.
+  logic                  step_next;
+  logic                  phase_live;
+  logic [STEP_UNITS-1:0] step_q;
+  logic [STEP_UNITS-1:0] step;  // per unit: the edge ending (k+1, 0), not the locking one
+  logic [STEP_UNITS-1:0] step_mismatch;
+
+  assign step_next  = timing.locked && (timing.phase == LAST_PHASE);
+  assign phase_live = timing.phase <= LAST_PHASE;
+
+  for (genvar u = 0; u < STEP_UNITS; u++) begin : g_step
+    trl_tmr_reg #(
+        .WIDTH(1)
+    ) u_step (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_tmr_ni),
+        .en_i      (1'b1),
+        .d_i       (step_next),
+        .q_o       (step_q[u]),
+        .mismatch_o(step_mismatch[u])
+    );
+  end
+
+  assign step = step_q & {STEP_UNITS{phase_live}};
+  assign mismatch[12] = |step_mismatch;
 
   // ---------------------------------------------------------------- phase control
   // Row p is read at phase p once locked. Each bank registers its own copy of the row, loaded
@@ -477,7 +510,7 @@ module trl_ctx
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .rst_tmr_ni      (rst_tmr_ni),
-      .step_i          (step),
+      .step_i          (step[STEP_COMMIT]),
       .open_i          (open),
       .bc_zero_i       (timing.bc_zero_next),
       .orbit_len_i     (cfg.orbit_len),
@@ -524,7 +557,7 @@ module trl_ctx
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .rst_tmr_ni   (rst_tmr_ni),
-      .step_i       (step),
+      .step_i       (step[STEP_CLEAR]),
       .stamp_i      (stamp),
       .locked_i     (timing.locked),
       .phase_i      (timing.phase),
@@ -560,7 +593,7 @@ module trl_ctx
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rst_tmr_ni  (rst_tmr_ni),
-      .step_i      (step),
+      .step_i      (step[STEP_ACC]),
       .req_valid_i (acc.req_valid),
       .req_write_i (acc.req_write),
       .req_addr_i  (acc.req_addr),

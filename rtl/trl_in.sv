@@ -161,20 +161,25 @@ module trl_in
   );
 
   // ---------------------------------------------------------------- hand-over to trl_mac at (t + 2, 1)
+  logic act_valid_next;
   logic act_valid_q;
 
-  // Registered: the valid fans out to every activation capture register of trl_mac.
+  // act.valid drives trl_mac's frame control; each module's map capture in trl_mac registers its
+  // own copy from act.valid_next, so neither net reaches the 48 x 8 capture flops of every module.
+  assign act_valid_next = timing.locked && stamp_q.locked &&
+      (timing.phase == ACT_VALID_PHASE - PHASE_BITS'(1));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       act_valid_q <= 1'b0;
     end else begin
-      act_valid_q <= timing.locked && stamp_q.locked &&
-          (timing.phase == ACT_VALID_PHASE - PHASE_BITS'(1));
+      act_valid_q <= act_valid_next;
     end
   end
 
-  assign act.valid = act_valid_q;
-  assign act.xmeta = stamp_q.xmeta;
+  assign act.valid      = act_valid_q;
+  assign act.valid_next = act_valid_next;
+  assign act.xmeta      = stamp_q.xmeta;
 
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_fmeta
     assign act.fmeta[m] = '{

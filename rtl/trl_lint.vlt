@@ -8,3 +8,5 @@ lint_off -rule UNUSEDSIGNAL -file "*trl_ctx_scrub.sv" -match "*'rst_ni'*"
 lint_off -rule UNUSEDSIGNAL -file "*trl_ctx_clear.sv" -match "*'rst_ni'*"
 lint_off -rule UNUSEDSIGNAL -file "*trl_pack_alloc.sv" -match "*'rst_ni'*"
 lint_off -rule UNUSEDSIGNAL -file "*trl_ctx_stream_if.sv" -match "*'row'*"
+// The packer's frame valid, read by trl_pack_alloc's bound checker only (D and s take copies of it).
+lint_off -rule UNUSEDSIGNAL -file "*trl_pack_alloc.sv" -match "*'valid_i'*"

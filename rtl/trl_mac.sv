@@ -287,7 +287,7 @@ module trl_mac
     trl_mac_l1 u_l1 (
         .clk_i        (clk_i),
         .next_phase_i (next_phase_hot),
-        .act_valid_i  (act.valid),
+        .valid_next_i (act.valid_next),
         .act_i        (act.act[m]),
         .weight_word_i(ctx.l1_word[m]),
         .param_word_i (ctx.l1_param[m]),

@@ -5,7 +5,7 @@ module trl_mac_l1
 (
     input  logic                                     clk_i,
     input  logic [CYCLES_PER_XING-1:0]               next_phase_i,   // one-hot, from trl_mac
-    input  logic                                     act_valid_i,    // phase 1 of crossing t+2
+    input  logic                                     valid_next_i,   // act.valid of the next cycle
     input  logic [      NUM_CELLS-1:0][ACT_BITS-1:0] act_i,
     /* verilator lint_off UNUSEDSIGNAL */  // slot 4 and bits [31:30] carry no layer-1 weight
     input  logic [      DATA_BITS-1:0]               weight_word_i,  // layer-1 view, word 0
@@ -57,10 +57,15 @@ module trl_mac_l1
   logic [SHIFT_BITS-1:0] shift_q;
   logic bias_phase;
   logic acc_load;
+  logic act_valid_q;  // this instance's copy of act.valid, phase 1 of crossing t+2
 
-  // This instance's copy of the phase (trl_mac says where it differs from the phase itself).
+  // This instance's copies of the phase (trl_mac says where it differs from the phase itself) and
+  // of act.valid, equal to it on every cycle. keep: flattened synthesis would otherwise merge the
+  // equal copies of every module into one (opt_merge), and the fan-out would come back.
+  (* keep *)
   always_ff @(posedge clk_i) begin
-    phase_now <= next_phase_i;
+    phase_now   <= next_phase_i;
+    act_valid_q <= valid_next_i;
   end
 
   always_comb begin
@@ -74,7 +79,7 @@ module trl_mac_l1
 
   // One map register: frame t+1 is captured at (t+3,1), after tap 8 of frame t at (t+3,0).
   always_ff @(posedge clk_i) begin
-    if (act_valid_i) begin
+    if (act_valid_q) begin
       map_q <= act_i;
     end
   end

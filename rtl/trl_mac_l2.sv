@@ -97,7 +97,9 @@ module trl_mac_l2
   logic signed [ACC_BITS-1:0] seg_lo[L2_LANES];  // segment of the lane's first neuron
   logic signed [ACC_BITS-1:0] seg_hi[L2_LANES];  // segment of its second neuron, split lanes
 
-  // This instance's copy of the phase (trl_mac says where it differs from the phase itself).
+  // This instance's copy of the phase (trl_mac says where it differs from the phase itself). keep:
+  // flattened synthesis would otherwise merge the equal copies of every module into one.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     phase_now <= next_phase_i;
   end

@@ -26,22 +26,21 @@ module trl_pack
   // ---------------------------------------------------------------- phase control
   // One stage enable per phase; the schedule is fixed, validity travels with the data. ph[k] is
   // registered from the next cycle's (lock, phase), so the phase nets end in its flops and not
-  // in the stage enables. Triplicated: ph[PH_UPDATE] steers the triplicated D and s, where a
-  // missed or extra update would persist. Where ph differs from the decode of its own cycle:
+  // in the stage enables. Triplicated: the capture flags are triplicated state, where a missed or
+  // extra load would persist. Where ph differs from the decode of its own cycle:
   //   unlocked   it does not: 0
   //   (0, 1)     ph[1] is 0 (the unlocked cycle before cannot tell a strobe): the capture there
   //              is of crossing -1, whose event is not valid, so the flags stay as the unlocked
   //              cycles cleared them; valid 0, nothing is sent and D and s do not move
-  //   forced F   ph shows the phase due. The D and s update and the lane (send flags, lane_sof,
-  //              the training count) take ph_live, 0 on F as the decode was; the other stages
-  //              load registers of the cut crossing, which no valid frame reads before the new
-  //              lock's captures reload them in order. A jump shown as a value in 0..9 acts as
-  //              the phase due for that cycle: its crossing is cut by the restart
+  //   forced F   ph shows the phase due. The D and s update (phase_live) and the lane (send flags,
+  //              lane_sof, the training count: ph_live) are 0 on F as the decode was; the other
+  //              stages load registers of the cut crossing, which no valid frame reads before the
+  //              new lock's captures reload them in order. A jump shown as a value in 0..9 acts
+  //              as the phase due for that cycle: its crossing is cut by the restart
   //   F + 1      it does not: 0
   logic [CYCLES_PER_XING-1:0] ph;
   logic [CYCLES_PER_XING-1:0] ph_next;
   logic [CYCLES_PER_XING-1:0] ph_live;  // ph on a phase in 0..9 only
-  logic [CYCLES_PER_XING-1:0] ph_alloc;
   logic [     PHASE_BITS-1:0] next_phase;
   logic                       next_locked;
   logic                       phase_live;
@@ -70,11 +69,6 @@ module trl_pack
 
   assign phase_live = timing.phase <= LAST_PHASE;
   assign ph_live    = ph & {CYCLES_PER_XING{phase_live}};
-
-  always_comb begin
-    ph_alloc            = ph;
-    ph_alloc[PH_UPDATE] = ph_live[PH_UPDATE];
-  end
 
   // ---------------------------------------------------------------- capture, held one crossing
   // The capture flags are triplicated: valid and RESYNC steer the start and the deficits.
@@ -118,22 +112,32 @@ module trl_pack
   end
 
   // ---------------------------------------------------------------- allocation
+  // D and s update of the next cycle: phase 6 with the capture flag as it will be loaded. Each
+  // module's D and the start s register their own copy of it in trl_pack_alloc.
+  logic cap_valid_next;
+  logic update_next;
+
+  assign cap_valid_next = (ph[PH_CAPTURE] || !timing.locked) ? cap_flags_d.valid : cap_flags_q.valid;
+  assign update_next = ph_next[PH_UPDATE] && cap_valid_next;
+
   logic [NUM_MODULES-1:0]                 overloaded;
   logic [NUM_MODULES-1:0][COUNT_BITS-1:0] want;
   logic [NUM_MODULES-1:0][COUNT_BITS-1:0] grant;
 
   trl_pack_alloc u_alloc (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .rst_tmr_ni  (rst_tmr_ni),
-      .ph_i        (ph_alloc),
-      .desc_i      (desc.desc),
-      .valid_i     (cap_flags_q.valid),
-      .resync_i    (cap_flags_q.resync),
-      .overloaded_o(overloaded),
-      .want_o      (want),
-      .grant_o     (grant),
-      .mismatch_o  (alloc_mismatch)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rst_tmr_ni   (rst_tmr_ni),
+      .ph_i         (ph),
+      .update_next_i(update_next),
+      .phase_live_i (phase_live),
+      .desc_i       (desc.desc),
+      .valid_i      (cap_flags_q.valid),
+      .resync_i     (cap_flags_q.resync),
+      .overloaded_o (overloaded),
+      .want_o       (want),
+      .grant_o      (grant),
+      .mismatch_o   (alloc_mismatch)
   );
 
   // ---------------------------------------------------------------- packets

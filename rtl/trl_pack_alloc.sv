@@ -7,8 +7,10 @@ module trl_pack_alloc
     input logic rst_ni,
     input tmr_rst_t rst_tmr_ni,  // one per TMR copy
     input logic [CYCLES_PER_XING-1:0] ph_i,  // ph_i[k]: locked and phase k
+    input logic update_next_i,  // D and s update next cycle: phase 6 of a valid crossing
+    input logic phase_live_i,  // phase in 0..9 now, not forced
     input pkt_desc_t [NUM_MODULES-1:0] desc_i,  // live descriptors on phase 1
-    input logic valid_i,  // frame of a valid crossing
+    input logic valid_i,  // frame of a valid crossing (read by the bound checker)
     input logic resync_i,  // RESYNC on this crossing
     output logic [NUM_MODULES-1:0] overloaded_o,  // L > G, from phase 2
     output logic [NUM_MODULES-1:0][COUNT_BITS-1:0] want_o,  // x, from phase 2
@@ -21,7 +23,6 @@ module trl_pack_alloc
   localparam int unsigned PH_QUANTA = 3;  // q = floor(R / 6)
   localparam int unsigned PH_LEVEL = 4;  // full-round level, spare p, wanting set P, order
   localparam int unsigned PH_PARTIAL = 5;  // partial round, grants, share p S / |P|
-  localparam int unsigned PH_UPDATE = 6;  // D and s update
 
   localparam int unsigned GROUP_SIZE = 4;  // operands per adder tree in the first stage
   localparam int unsigned NUM_GROUPS = (NUM_MODULES + GROUP_SIZE - 1) / GROUP_SIZE;
@@ -196,7 +197,9 @@ module trl_pack_alloc
   logic     [MODULE_IDX_BITS-1:0]                  start_eff;
   logic     [MODULE_IDX_BITS-1:0]                  start_d;
   deficit_t [    NUM_MODULES-1:0]                  deficit_d;
-  logic                                            state_en;
+  deficit_t [    NUM_MODULES-1:0]                  deficit_load;
+  logic     [    NUM_MODULES-1:0]                  deficit_en;
+  logic                                            start_en;
 
   logic     [    NUM_MODULES-1:0]                  wanting_d;  // P: x_m > l
   logic     [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_d;
@@ -319,14 +322,42 @@ module trl_pack_alloc
     start_d = (start_eff >= MODULE_IDX_BITS'(NUM_MODULES - 1)) ? '0 : start_eff + 1'b1;
   end
 
-  assign state_en = ph_i[PH_UPDATE] && valid_i;  // training crossings advance it too
+  // Update enable on phase 6 of a valid crossing (training crossings advance it too). Each D_m and
+  // s registers its own copy, loaded with the next cycle's, so the enable fans out inside one
+  // module's deficit; triplicated like the state it loads. A forced value is not known a cycle
+  // early: phase_live_i keeps it from updating on F, as the decode did.
+  logic [NUM_MODULES:0] update_q;  // [NUM_MODULES]: s
+  logic [NUM_MODULES:0] update_mismatch;
+
+  for (genvar m = 0; m <= NUM_MODULES; m++) begin : g_update
+    trl_tmr_reg #(
+        .WIDTH(1)
+    ) u_update (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_tmr_ni),
+        .en_i      (1'b1),
+        .d_i       (update_next_i),
+        .q_o       (update_q[m]),
+        .mismatch_o(update_mismatch[m])
+    );
+  end
+
+  assign deficit_en = update_q[NUM_MODULES-1:0] & {NUM_MODULES{phase_live_i}};
+  assign start_en   = update_q[NUM_MODULES] && phase_live_i;
+
+  // The enable per module is a select here: the register loads every cycle.
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      deficit_load[m] = deficit_en[m] ? deficit_d[m] : deficit_q[m];
+    end
+  end
 
   trl_tmr_reg #(
       .WIDTH(MODULE_IDX_BITS)
   ) u_start (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (state_en),
+      .en_i      (start_en),
       .d_i       (start_d),
       .q_o       (start_q),
       .mismatch_o(start_mismatch)
@@ -337,8 +368,8 @@ module trl_pack_alloc
   ) u_deficit (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (state_en),
-      .d_i       (deficit_d),
+      .en_i      (1'b1),
+      .d_i       (deficit_load),
       .q_o       (deficit_q),
       .mismatch_o(deficit_mismatch)
   );
@@ -346,5 +377,5 @@ module trl_pack_alloc
   assign overloaded_o = ovl_q;
   assign want_o       = want_q;
   assign grant_o      = grant_q;
-  assign mismatch_o   = start_mismatch || deficit_mismatch;
+  assign mismatch_o   = start_mismatch || deficit_mismatch || (|update_mismatch);
 endmodule

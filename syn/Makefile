@@ -22,7 +22,7 @@ check_tmr = $(if $(filter $(2),$(TMR_FREE)),@echo "check_tmr skipped: $(2) has n
             python3 $(CURDIR)/check_tmr.py $(if $(filter trl_top,$(2)),,--unit) \
             $(REPO)/build/$(3)/results/asap7/$(2)/$(1)/1_2_yosys.v)
 
-.PHONY: synth pnr synth-datapath
+.PHONY: synth pnr synth-datapath loads
 synth: $(addprefix synth-,$(SYN_UNITS))
 	python3 $(CURDIR)/pnr_report.py --synth $(REPO)/build/syn $(addprefix $(SYN_BUILD).,$(SYN_UNITS))
 
@@ -56,3 +56,15 @@ pnr-%: pnr-synth-%
 	$(call orfs,$(pnr_build),$(pnr_top),pnr) run RUN_SCRIPT=$(CURDIR)/corners.tcl RUN_LOG_NAME_STEM=6_corners
 pnr-%: pnr_build = $(word 1,$(subst ., ,$*))
 pnr-%: pnr_top = $(word 2,$(subst ., ,$*))
+
+# Loads on named nets of one unit of the small build: Yosys alone (read_slang, generic cells, the
+# unit flattened), not the flow and not timed. LOAD_NETS: net names, shell patterns allowed.
+LOAD_UNIT ?= trl_pack
+LOAD_NETS ?= timing.phase timing.locked
+load_files = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e '/^+/d' $(REPO)/rtl/trl_common.f $(REPO)/rtl/trl_units.f)
+loads:
+	@mkdir -p $(REPO)/build/loads
+	cd $(REPO) && yosys -q -l build/loads/$(LOAD_UNIT).log -p "read_slang --allow-toplevel-iface-ports \
+	  -D TRL_BUILD_SMALL $(load_files) --top $(LOAD_UNIT); synth -top $(LOAD_UNIT) -flatten -noabc; \
+	  write_json build/loads/$(LOAD_UNIT).json"
+	python3 $(CURDIR)/net_loads.py $(REPO)/build/loads/$(LOAD_UNIT).json $(LOAD_NETS)

@@ -431,7 +431,7 @@ module trl_formal_pack
   // Assume-guarantee split: the sby script cuts the deficits and the start free (cutpoint on
   // u_deficit, u_start); they keep the bound the deficit task proves (j largest voted D_m sum to
   // at most j (N - j) S / 2, all to 0, s < N), copies equal, and change only where the register
-  // loads (en_i).
+  // loads (deficit_en, en_i).
   logic [NUM_MODULES*DEFICIT_BITS-1:0] deficit_past_q;
   logic [MODULE_IDX_BITS-1:0] start_past_q;
   logic deficit_hold_q;
@@ -440,7 +440,7 @@ module trl_formal_pack
   always_ff @(posedge clk_i) begin
     deficit_past_q <= u_dut.u_alloc.u_deficit.copy_q[0];
     start_past_q <= u_dut.u_alloc.u_start.copy_q[0];
-    deficit_hold_q <= rst_n && !u_dut.u_alloc.u_deficit.en_i;
+    deficit_hold_q <= rst_n && !(|u_dut.u_alloc.deficit_en);
     start_hold_q <= rst_n && !u_dut.u_alloc.u_start.en_i;
   end
 

@@ -60,7 +60,7 @@ bind trl_ctx trl_formal_progress_props #(
 ) u_formal_progress (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .step_i        (step),
+    .step_i        (step[STEP_COMMIT]),
     .cmd_accept_i  (cmd_accept),
     .cmd_req_i     (acc.req_wdata),
     .cmd_commit_i  (cmd_commit),

@@ -40,7 +40,7 @@ bind trl_pack_alloc trl_pack_alloc_sva #(
     .rst_ni         (rst_ni),
     .ph_i           (ph_i),
     .valid_i        (valid_i),
-    .state_en_i     (state_en),
+    .state_en_i     (|deficit_en),
     .deficit_q_i    (deficit_q),
     .deficit_d_i    (deficit_d),
     .full_grant_i   (full_grant_q),
