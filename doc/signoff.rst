@@ -371,9 +371,21 @@ small file list, generic cells, loads counted on the nets; not the flow, not tim
    trl_pack | flop pins reached from ``timing.phase`` / ``timing.locked`` | 1,458 / 1,422 | 133 / 39
    trl_pack | largest nets after the phase decode | 620, 358, 165 loads | 36, then 6
    trl_ctx | read-row select nets | 10 nets of 3,510 loads, shared by the 5 banks (9,126 for 13) | 10 nets of 702 per bank
+   trl_mac | ``act.valid`` | 1,545 (4 x 384 map-capture flops, 9 frame-control gates) | 9 gates; ``act.valid_next`` 4 copy flops; each copy 384
+   trl_mac | phase copies under flattening | merged: one 10-bit bus of 37,630 loads | 8 copies (``keep``), 3,884 (layer 1) or 5,534 (layer 2) each
+   trl_pack | D and s update enable | 1 net of 30 (28 deficit bits, 2 of s) | 4 nets of 7 (one per module), 1 of 2 (s)
+   trl_ctx | ``step`` | 1 net of 75 | 3 nets: commit FSM 66, clear engine 7, access unit 2
+   trl_ctx | ``stamp``, ``open``, first-lock row select | 5, 6, 24 | unchanged (below)
 
-trl_mac's copies are merged into one by flattened synthesis (the flow runs hierarchical); on the
-first locked cycle the lock and phase bit 0 still select every bank's read row.
+The last five rows: ``make -C syn loads`` (``synth -flatten -noabc``, loads as cell input pins by
+``syn/net_loads.py``) on trl_mac, trl_pack and trl_ctx, main 7f61267 before, d0e3f04 after. The
+update enable and the steps keep one AND per copy with this cycle's phase in 0..9 (``phase_live``:
+12 to 17 gate inputs in trl_pack, 6 in trl_ctx), since a forced value is not known a cycle early.
+``stamp``, ``open`` and the first-lock row select (the lock and phase bit 0 into every bank's read
+row) stay decoded from this cycle's lock: each is 1 on the first locked cycle, which the unlocked
+cycle before cannot tell (the locking strobe is then at the port, and no copy takes a path from
+it); a copy with a lock term for that cycle would keep the same gate between ``timing.locked`` and
+the loads. ``stamp`` and ``open`` have one unit each.
 
 - ``make synth`` (SYN_BUILD=large, the default) runs **unit by unit**: each unit of ``trl_top`` as its
   own top from the same config and SDC (read_slang flattens the interface ports).

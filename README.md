@@ -51,6 +51,8 @@ make gls-top-xstart gls-top-upset gls-top-port  # outside CI, after make synth S
                         # the whole small top's netlist (gls-top-port not yet run on it)
 make -C syn synth-datapath SYN_BUILD=large|small  # outside CI, after the whole top's synthesis:
                         # its data-path timing, the unbuffered reset nets set aside
+make -C syn loads LOAD_UNIT=trl_pack LOAD_NETS='ph*'  # outside CI: loads on named nets of one
+                        # small-build unit (Yosys alone, generic cells)
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys with read_slang, SymbiYosys with its solvers, eqy, gcc,
@@ -121,14 +123,15 @@ Not yet built or not yet run:
   time went to layout rows), so the figure is of the RTL without it. Area script only (the speed
   script did not finish).
 - Phase control: every trl_in module, trl_mac_l1 and trl_mac_l2 instance, context bank (read
-  row) and packer lane now registers its own copy, decoded from the next phase (loads counted by
-  Yosys on the small build in the Sign-off figures, Synthesis); not measured at full size. Still
-  shared: on the first locked cycle the lock and phase bit 0 select every bank's read row (a
-  registered copy cannot see the locking strobe a cycle early); `act.valid` of trl_in, one flop,
-  reaches every module's map capture (4,608 loads in the large build); the packer's D and s
-  update enable and trl_ctx's step, stamp and open decodes. trl_mac's copies stay one per
-  instance only with hierarchical synthesis (flattened, Yosys merges them; trl_in's and trl_pack_lane's
-  carry keep).
+  row) and packer lane registers its own copy, decoded from the next phase, and so do each
+  module's map capture (`act.valid`), each module's deficit and the start s (D and s update
+  enable), and trl_ctx's commit FSM, clear engine and access unit (step); all copies carry keep
+  (loads by `make -C syn loads` on the small build in the Sign-off figures, Synthesis); not
+  measured at full size. The update enable and the steps keep one AND per copy with this cycle's
+  phase in 0..9 (a forced value is not known a cycle early). Still shared: trl_ctx's stamp and
+  open decodes (one unit each, 5 and 6 loads) and, on the first locked cycle, the lock and phase
+  bit 0 into every bank's read row: each is 1 on that cycle, which a registered copy cannot see a
+  cycle early.
 - Netlist tests: `gls-top-port` (the small top bench on the 813 k-cell netlist) not run: its
   Verilator build was stopped at 14 minutes and 8.1 GB for memory (the same bench passes on the
   RTL); it places I2C writes only, so no register read runs on a netlist. `gls-top-upset` uses
@@ -190,7 +193,7 @@ Weaknesses found:
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
 - Single-copy pipeline flops (trl_in with its decode select and pattern load, trl_mac's per-lane
-  phase copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events and its two
+  phase and map-capture copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events and its two
   mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
   read snapshot, trl_in's cut-arrival flop and each module's read, decode and load copies of the
   phase control): an upset spoils one frame, count, deficit update
