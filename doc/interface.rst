@@ -826,7 +826,9 @@ Tests reach the block by these hierarchical names (a backdoor; each test that us
   ``u_fc.u_evt``, ``u_mac.g_xmeta[i].u_xmeta`` (i = 0..3),
   ``u_fmt.u_s1_xmeta``, ``u_fmt.u_s2_xmeta``, ``u_pack.u_cap_flags``,
   ``u_pack.u_alloc.u_start``, ``u_pack.u_alloc.u_deficit`` (the deficits D_m, w bits each at
-  [w m + w - 1 : w m]), ``u_i2c.u_regfile.u_ctrl.u_reg``,
+  [w m + w - 1 : w m]), the allocation's P, p, order, winners and share ``u_pack.u_alloc.u_wanting``,
+  ``u_spare``, ``u_order`` (bit m (m - 1) / 2 + j set when j < m is served before m), ``u_win``,
+  ``u_share``, ``u_i2c.u_regfile.u_ctrl.u_reg``,
   ``u_i2c.u_regfile.u_orbit_len.u_reg``, ``u_i2c.u_regfile.g_module[m].g_cell[c].u_cal.u_reg``,
   ``u_health.g_cnt[i].u_cnt``, all under ``trl_top``; flip one bit of one copy;
 * the rest of the slow-control and health state, for upset tests (``copy_q[0..2]`` each):

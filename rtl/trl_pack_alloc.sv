@@ -1,5 +1,6 @@
 // Packer allocation (stage S5, phases 1..6): guarantee, remainder quanta, closed-form water-fill
-// level, and the partial round by fair-share deficit D and rotating start s (both triplicated).
+// level, and the partial round by fair-share deficit D and rotating start s (both triplicated, as
+// is every register from phase 4 on that steers their update).
 module trl_pack_alloc
   import trl_pkg::*;
 (
@@ -31,6 +32,7 @@ module trl_pack_alloc
   localparam int unsigned QUANTA_BITS = $clog2(LINK_BITS / LATENT_BITS + 1);
   localparam int unsigned CMP_BITS = (FILL_BITS > QUANTA_BITS) ? FILL_BITS : QUANTA_BITS;
   localparam int unsigned ORDER_BITS = $clog2(NUM_LATENTS + 1);  // popcount of up to 12 modules
+  localparam int unsigned NUM_PAIRS = NUM_MODULES * (NUM_MODULES - 1) / 2;  // j < m
   localparam logic [LEN_BITS-1:0] GUARANTEE = LEN_BITS'(GUARANTEE_BITS);
   localparam logic [LEN_BITS-1:0] USED_OVERLOADED = LEN_BITS'(BASE_PKT_BITS + LATENT_BITS * KEEP_MIN);
 
@@ -202,10 +204,15 @@ module trl_pack_alloc
   logic     [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_d;
   logic     [    QUANTA_BITS-1:0]                  spare_d;  // p = q - S(l)
   logic     [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_d;  // [m][j]: j first
+  logic     [      NUM_PAIRS-1:0]                  pair_order_d;  // served_before_d, j < m
   logic     [    NUM_MODULES-1:0]                  wanting_q;
   logic     [    NUM_MODULES-1:0][ COUNT_BITS-1:0] full_grant_q;
   logic     [    QUANTA_BITS-1:0]                  spare_q;
+  logic     [      NUM_PAIRS-1:0]                  pair_order_q;
   logic     [    NUM_MODULES-1:0][NUM_MODULES-1:0] served_before_q;
+  logic                                            wanting_mismatch;
+  logic                                            spare_mismatch;
+  logic                                            order_mismatch;
 
   // RESYNC restarts the rotation before this crossing is allocated and keeps the deficits, so
   // no module's debt is forgiven. The state holds from the update on phase 6 to the next one, so
@@ -244,16 +251,59 @@ module trl_pack_alloc
         served_before_d[m][j] = (deficit_q[j] > deficit_q[m]) ||
             (deficit_q[j] == deficit_q[m] && rotated_first);
         served_before_d[j][m] = !served_before_d[m][j];
+        pair_order_d[m*(m-1)/2+j] = served_before_d[m][j];
+      end
+    end
+  end
+
+  // P, p and the order steer the D update: triplicated, or one upset would leave the deficits'
+  // sum off zero for good. The order is antisymmetric, so only the pairs j < m are stored.
+  trl_tmr_reg #(
+      .WIDTH(NUM_MODULES)
+  ) u_wanting (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (ph_i[PH_LEVEL]),
+      .d_i       (wanting_d),
+      .q_o       (wanting_q),
+      .mismatch_o(wanting_mismatch)
+  );
+
+  trl_tmr_reg #(
+      .WIDTH(QUANTA_BITS)
+  ) u_spare (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (ph_i[PH_LEVEL]),
+      .d_i       (spare_d),
+      .q_o       (spare_q),
+      .mismatch_o(spare_mismatch)
+  );
+
+  trl_tmr_reg #(
+      .WIDTH(NUM_PAIRS)
+  ) u_order (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (ph_i[PH_LEVEL]),
+      .d_i       (pair_order_d),
+      .q_o       (pair_order_q),
+      .mismatch_o(order_mismatch)
+  );
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      served_before_q[m][m] = 1'b0;
+      for (int j = 0; j < m; j++) begin
+        served_before_q[m][j] = pair_order_q[m*(m-1)/2+j];
+        served_before_q[j][m] = !pair_order_q[m*(m-1)/2+j];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (ph_i[PH_LEVEL]) begin
-      wanting_q       <= wanting_d;
-      full_grant_q    <= full_grant_d;
-      spare_q         <= spare_d;
-      served_before_q <= served_before_d;
+      full_grant_q <= full_grant_d;
     end
   end
 
@@ -264,6 +314,8 @@ module trl_pack_alloc
   logic [NUM_MODULES-1:0][COUNT_BITS-1:0] grant_q;
   logic [NUM_MODULES-1:0]                 win_q;
   logic [ SHARE_BITS-1:0]                 share_q;
+  logic                                   win_mismatch;
+  logic                                   share_mismatch;
 
   always_comb begin
     for (int m = 0; m < NUM_MODULES; m++) begin
@@ -288,10 +340,31 @@ module trl_pack_alloc
       for (int m = 0; m < NUM_MODULES; m++) begin
         grant_q[m] <= full_grant_q[m] + COUNT_BITS'(win[m]);
       end
-      win_q   <= win;
-      share_q <= share;
     end
   end
+
+  // The winners and the share steer the D update as P and p do.
+  trl_tmr_reg #(
+      .WIDTH(NUM_MODULES)
+  ) u_win (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (ph_i[PH_PARTIAL]),
+      .d_i       (win),
+      .q_o       (win_q),
+      .mismatch_o(win_mismatch)
+  );
+
+  trl_tmr_reg #(
+      .WIDTH(SHARE_BITS)
+  ) u_share (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (ph_i[PH_PARTIAL]),
+      .d_i       (share),
+      .q_o       (share_q),
+      .mismatch_o(share_mismatch)
+  );
 
   // ---------------------------------------------------------------- phase 6: D and s update
   // Every module of P earns the share, a winner pays S; outside P D holds. Sum of D stays 0.
@@ -343,8 +416,10 @@ module trl_pack_alloc
       .mismatch_o(deficit_mismatch)
   );
 
+  assign mismatch_o = |{start_mismatch, deficit_mismatch, wanting_mismatch, spare_mismatch,
+                        order_mismatch, win_mismatch, share_mismatch};
+
   assign overloaded_o = ovl_q;
-  assign want_o       = want_q;
-  assign grant_o      = grant_q;
-  assign mismatch_o   = start_mismatch || deficit_mismatch;
+  assign want_o = want_q;
+  assign grant_o = grant_q;
 endmodule

@@ -7,12 +7,12 @@
 coverage_off -file "*rtl/trl_mac_l1.sv" -lines 37-51      // map_cell
 coverage_off -file "*rtl/trl_mac_l2.sv" -lines 43-49      // mac_used, mac_neuron
 coverage_off -file "*rtl/trl_mac_l2.sv" -lines 56-75      // lane_hi_rows, neuron_first_lane, neuron_lane_count, neuron_starts_mid_lane
-coverage_off -file "*rtl/trl_pack_alloc.sv" -lines 40-57  // lcm_upto
-coverage_off -file "*rtl/trl_pack_alloc.sv" -lines 71-96  // share_table, div6_exact
+coverage_off -file "*rtl/trl_pack_alloc.sv" -lines 42-59  // lcm_upto
+coverage_off -file "*rtl/trl_pack_alloc.sv" -lines 73-98  // share_table, div6_exact
 coverage_off -file "*rtl/trl_health.sv" -lines 25-42      // cnt_addr
 coverage_off -file "*rtl/trl_ctx_check.sv" -lines 34-59   // crc_step, crc_data_mask, crc_state_column
 coverage_off -file "*rtl/trl_ctx_check.sv" -lines 76-114  // range_zero_masks
 
 // Deficit saturation: the Packer section's bound |D_m| <= (N - 1) S / 2 keeps every sum inside
 // the deficit's range, so neither clamp is reached (proved for the formal build, pack_deficit).
-coverage_off -file "*rtl/trl_pack_alloc.sv" -lines 311-314
+coverage_off -file "*rtl/trl_pack_alloc.sv" -lines 384-387

@@ -193,10 +193,16 @@ Weaknesses found:
   cycles, over the unlocked span (one flip per bank and row in each span).
 - Single-copy pipeline flops (trl_in with its decode select and pattern load, trl_mac's per-lane
   phase copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events and its two
-  mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
-  read snapshot, trl_in's cut-arrival flop and each module's read, decode and load copies of the
-  phase control): an upset spoils one frame, count, deficit update
-  or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a cycle.
+  mismatch-report delay flops, the packer's allocation flops of phases 1 to 3 and its grants, the
+  I2C shift register, held bytes and read snapshot, trl_in's cut-arrival flop and each module's
+  read, decode and load copies of the phase control): an upset spoils one frame, count, deficit
+  update or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a
+  cycle. The packer's registers that steer the D update from phase 4 on (P, p, the order, the
+  winners and the share) are triplicated: one upset there changes no deficit. One in x or S(l)
+  (phases 1 to 3) can still leave p >= |P| for a crossing, when every module of P wins and none
+  earns a share, and the deficits' sum off zero for good (seen in a one-bit upset simulation
+  outside the test list, where `a_deficit_zero_sum` fires). Not built: a share of S when
+  p >= |P|, which would keep the sum at 0.
 - A backdoor load within 3 cycles after a flip into the same row loses its word to the pending
   scrub write-back (Test access rules so); tests that then commit rewrite the word.
 - The model resolves counters and status per crossing: tests read them a crossing after an event
