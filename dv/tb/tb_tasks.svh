@@ -162,9 +162,7 @@ task automatic set_commit_target(input int m);
   /*verilator no_inline_task*/
   logic [MODULE_IDX_BITS:0] v;
   v = (m < 0) ? '0 : {1'b1, MODULE_IDX_BITS'(m)};
-`ifndef TB_TOP_NETLIST
-  for (int i = 0; i < 3; i++) dut.u_ctx.u_commit_target.copy_q[i] <= v;
-`endif
+  dut_write_commit_target(longint'(v));  // tb_dut_write.svh
   trl_model_commit_target(xing, m);
   commit_target = m;
   tick();
@@ -216,57 +214,16 @@ function automatic string upset_name(input upset_target_e t);
 endfunction
 
 // Flip one bit of one copy of target t; index picks the instance of an array (xmeta, CAL, counter);
-// bit_idx wraps at the register width.
+// bit_idx wraps at the register width. Made by the DUT-write block (tb_dut_write.svh).
 function automatic void upset_copy(input upset_target_e t, input int copy, input int bit_idx,
                                    input int index = 0);
-  logic [1:0] c;
-  c = 2'(copy % 3);
-`ifndef TB_TOP_NETLIST
-  case (t)
-    UP_QUARANTINE:     `TB_FLIP(dut.u_ctx.u_quarantine, c, bit_idx);
-    UP_SEL_STAGING:    `TB_FLIP(dut.u_ctx.u_sel_staging, c, bit_idx);
-    UP_COMMIT_TARGET:  `TB_FLIP(dut.u_ctx.u_commit_target, c, bit_idx);
-`ifndef TB_FC_NETLIST
-    UP_FC_PHASE:       `TB_FLIP(dut.u_fc.u_phase, c, bit_idx);
-    UP_FC_EVT:         `TB_FLIP(dut.u_fc.u_evt, c, bit_idx);
-`endif
-    UP_MAC_XMETA: begin
-      case (index % UPSET_XMETA)
-        0:       `TB_FLIP(dut.u_mac.g_xmeta[0].u_xmeta, c, bit_idx);
-        1:       `TB_FLIP(dut.u_mac.g_xmeta[1].u_xmeta, c, bit_idx);
-        2:       `TB_FLIP(dut.u_mac.g_xmeta[2].u_xmeta, c, bit_idx);
-        default: `TB_FLIP(dut.u_mac.g_xmeta[3].u_xmeta, c, bit_idx);
-      endcase
-    end
-    UP_FMT_S1_XMETA:   `TB_FLIP(dut.u_fmt.u_s1_xmeta, c, bit_idx);
-    UP_FMT_S2_XMETA:   `TB_FLIP(dut.u_fmt.u_s2_xmeta, c, bit_idx);
-    UP_PACK_CAP_FLAGS: `TB_FLIP(dut.u_pack.u_cap_flags, c, bit_idx);
-    UP_ALLOC_START:    `TB_FLIP(dut.u_pack.u_alloc.u_start, c, bit_idx);
-    UP_ALLOC_DEFICIT:  `TB_FLIP(dut.u_pack.u_alloc.u_deficit, c, bit_idx);
-    UP_CTRL:           `TB_FLIP(dut.u_i2c.u_regfile.u_ctrl.u_reg, c, bit_idx);
-    UP_ORBIT_LEN:      `TB_FLIP(dut.u_i2c.u_regfile.u_orbit_len.u_reg, c, bit_idx);
-    UP_CAL: begin  // module index / UPSET_CAL_CELLS, cell pick index % UPSET_CAL_CELLS
-      upset_cal_module = (index / UPSET_CAL_CELLS) % NUM_MODULES;
-      upset_cal_pick = index % UPSET_CAL_CELLS;
-      upset_cal_copy = int'(c);
-      upset_cal_bit = bit_idx;
-      upset_cal_id++;
-    end
-    UP_HEALTH_CNT: begin
-      case (index % UPSET_HEALTH_CNT)
-        0:       `TB_FLIP(dut.u_health.g_cnt[0].u_cnt, c, bit_idx);
-        1:       `TB_FLIP(dut.u_health.g_cnt[1].u_cnt, c, bit_idx);
-        2:       `TB_FLIP(dut.u_health.g_cnt[2].u_cnt, c, bit_idx);
-        3:       `TB_FLIP(dut.u_health.g_cnt[3].u_cnt, c, bit_idx);
-        4:       `TB_FLIP(dut.u_health.g_cnt[4].u_cnt, c, bit_idx);
-        5:       `TB_FLIP(dut.u_health.g_cnt[5].u_cnt, c, bit_idx);
-        6:       `TB_FLIP(dut.u_health.g_cnt[6].u_cnt, c, bit_idx);
-        default: `TB_FLIP(dut.u_health.g_cnt[7].u_cnt, c, bit_idx);
-      endcase
-    end
-    default: ;
-  endcase
-`endif
+  if (t == UP_CAL) begin  // module index / UPSET_CAL_CELLS, cell pick index % UPSET_CAL_CELLS
+    upset_cal_module = (index / UPSET_CAL_CELLS) % NUM_MODULES;
+    upset_cal_pick = index % UPSET_CAL_CELLS;
+    upset_cal_copy = copy % 3;
+    upset_cal_bit = bit_idx;
+    upset_cal_id++;
+  end else dut_write_upset(int'(t), copy, bit_idx, index);
 endfunction
 
 // Module state from crossing xing + 1 (phase STATE_PHASE); returns once it is in force.

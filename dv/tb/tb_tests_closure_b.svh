@@ -10,12 +10,7 @@ localparam int TRAIN_FORCE_LEFT = 255;  // crossings left, far beyond the window
 
 // Training counter forced on the cycle just driven (two copies; the voter keeps the value).
 function automatic void train_force_left(input int left);
-`ifndef TB_TOP_NETLIST
-`ifndef TB_FC_NETLIST
-  dut.u_fc.u_train_left.copy_q[0] <= TRAIN_LEN_BITS'(left);
-  dut.u_fc.u_train_left.copy_q[1] <= TRAIN_LEN_BITS'(left);
-`endif
-`endif
+  dut_write(DW_TRAIN_LEFT, 0, 0, 0, 0, 0, left);
 endfunction
 
 // LINK_RESET with the reset TRAIN_LEN (16); in the middle of its window the counter is forced to

@@ -1499,11 +1499,17 @@ task automatic do_ctx_garbage();
     tick();
   end
 `ifndef TB_TOP_NETLIST
+  // Each write sets one drawn bit to the inverse of another, read bit drawn first: the in-line
+  // TB_FLIP this replaces evaluated its bit argument, a draw, twice; the seeds keep their garbage.
   for (int i = 0; i < 3; i++) begin
     for (int n = 0; n < 4; n++) begin
-      `TB_FLIP(dut.u_ctx.u_commit_target, 2'(i), lcg_range(rng, 0, MODULE_IDX_BITS));
-      `TB_FLIP(dut.u_ctx.u_quarantine, 2'(i), lcg_range(rng, 0, NUM_MODULES - 1));
-      `TB_FLIP(dut.u_ctx.u_sel_staging, 2'(i), lcg_range(rng, 0, NUM_MODULES - 1));
+      for (int r = 0; r < 3; r++) begin
+        int src_bit;
+        int dst_bit;
+        src_bit = lcg_range(rng, 0, (r == 0) ? MODULE_IDX_BITS : NUM_MODULES - 1);
+        dst_bit = lcg_range(rng, 0, (r == 0) ? MODULE_IDX_BITS : NUM_MODULES - 1);
+        dut_write(DW_GARBAGE, r, i, dst_bit, src_bit);
+      end
     end
   end
 `endif
@@ -1732,9 +1738,7 @@ task automatic test_ctx_wdog_force();
   reg_write(REG_ERR_CODE, 0, 0);
   run_to(xing + 1, 5);
   f = xing;
-`ifndef TB_TOP_NETLIST
-  for (int i = 0; i < 2; i++) dut.u_ctx.u_commit.u_state.copy_q[i] <= CS_CHECKING;
-`endif
+  dut_write(DW_COMMIT_STATE, 0, 0, 0, 0, 0, CS_CHECKING);  // copies 0 and 1
   trl_model_commit_force(f, 4, CS_CHECKING);  // lands in (f, 4)
   seen_loading = -1;
   for (int n = 0; n < 8 && seen_loading < 0; n++) begin

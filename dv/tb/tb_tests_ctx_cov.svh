@@ -456,9 +456,7 @@ task automatic test_ctx_cov_wdog();
   for (int c = 0; c < 2; c++) begin
     run_to(xing + 1, 5);
     f = xing;
-`ifndef TB_TOP_NETLIST  // the netlist bench runs smoke only
-    for (int i = 0; i < 2; i++) dut.u_ctx.u_clear.u_state.copy_q[i] <= (c == 0) ? 2'd3 : 2'd1;
-`endif
+    dut_write(DW_CLEAR_STATE, 0, 0, 0, 0, 0, (c == 0) ? 3 : 1);  // copies 0 and 1
     trip = -1;
     for (int n = 0; n < SPEC_CLEAR_WDOG_XINGS + 4 && trip < 0; n++) begin
       run_to(xing + 1, 2);
@@ -496,9 +494,7 @@ task automatic test_ctx_cov_wdog();
     reg_write(REG_ERR_CODE, 0, 0);
     run_to(xing + 1, 5);
     f = xing;
-`ifndef TB_TOP_NETLIST  // the netlist bench runs smoke only
-    for (int i = 0; i < 2; i++) dut.u_ctx.u_commit.u_state.copy_q[i] <= 3'(forced[c]);
-`endif
+    dut_write(DW_COMMIT_STATE, 0, 0, 0, 0, 0, forced[c]);  // copies 0 and 1
     trl_model_commit_force(f, 4, forced[c]);  // lands in (f, 4)
     bound = (forced[c] == CS_ARMED) ? orb_len + 16 : SPEC_SEQ_WDOG_XINGS;
     trip = -1;

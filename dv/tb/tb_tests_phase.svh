@@ -16,18 +16,13 @@ int relock_noise_strobes = 0;  // noise strobes on the unlocked cycles before ea
 // Forced value on the cycle just driven: two copies written between the edges, so the voted
 // phase shows it until the next edge (Test access, phase restart).
 function automatic void phase_force(input int value);
-  dut.u_fc.u_phase.copy_q[0] <= PHASE_BITS'(value);
-  dut.u_fc.u_phase.copy_q[1] <= PHASE_BITS'(value);
+  dut_write(DW_PHASE, 0, 'b011, 0, 0, 0, value);  // copies 0 and 1
 endfunction
 
 // Phase jump on the cycle just driven: two drawn copies of u_phase (jump_reg 0) or of its shadow
 // u_phase_due (1) written to value, the third kept.
 function automatic void phase_jump(input int jump_reg, input int value, input int kept);
-  for (int i = 0; i < 3; i++) begin
-    if (i == kept) continue;
-    if (jump_reg == 0) dut.u_fc.u_phase.copy_q[i] <= PHASE_BITS'(value);
-    else dut.u_fc.u_phase_due.copy_q[i] <= PHASE_BITS'(value);
-  end
+  dut_write((jump_reg == 0) ? DW_PHASE : DW_PHASE_DUE, 0, 'b111 & ~(1 << kept), 0, 0, 0, value);
 endfunction
 
 // One restart: forced value v on (k, p) (a value outside 0..9 in u_phase, or with jump_reg 0 or

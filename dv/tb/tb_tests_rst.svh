@@ -13,35 +13,16 @@ int rst_cfg_addr[$];  // configuration registers compared before and after the u
 // so the voters see it low for one cycle, as after an upset. Generate indices must be constant.
 task automatic rst_sync_upset(input int k, input int stage);
   /*verilator no_inline_task*/
-`ifndef TB_TOP_NETLIST
-  case (k * RST_SYNC_STAGES + stage)
-    0: dut.g_rst[0].u_sync.sync_q[0] <= 1'b0;
-    1: dut.g_rst[0].u_sync.sync_q[1] <= 1'b0;
-    2: dut.g_rst[1].u_sync.sync_q[0] <= 1'b0;
-    3: dut.g_rst[1].u_sync.sync_q[1] <= 1'b0;
-    4: dut.g_rst[2].u_sync.sync_q[0] <= 1'b0;
-    default: dut.g_rst[2].u_sync.sync_q[1] <= 1'b0;
-  endcase
-`endif
+  dut_write(DW_RST_SYNC, k * RST_SYNC_STAGES + stage);
 endtask
 
 // Reset voter of copy k forced low from this falling edge to the next: copy k of every
 // triplicated register sees one reset edge.
 task automatic rst_vote_upset(input int k);
   /*verilator no_inline_task*/
-`ifndef TB_TOP_NETLIST
-  case (k)
-    0: force dut.g_rst[0].u_vote.rst_no = 1'b0;
-    1: force dut.g_rst[1].u_vote.rst_no = 1'b0;
-    default: force dut.g_rst[2].u_vote.rst_no = 1'b0;
-  endcase
+  dut_write(DW_RST_VOTE_FORCE, k);
   tick();
-  case (k)
-    0: release dut.g_rst[0].u_vote.rst_no;
-    1: release dut.g_rst[1].u_vote.rst_no;
-    default: release dut.g_rst[2].u_vote.rst_no;
-  endcase
-`endif
+  dut_write(DW_RST_VOTE_RELEASE, k);
 endtask
 
 // Configuration registers read back in one list (every one also checked against the model).

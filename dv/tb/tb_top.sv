@@ -208,22 +208,24 @@ module tb_top;
   bit        bd_force = 1;
 
 `ifndef TB_TOP_NETLIST  // the whole top is its netlist (dv/gls): no backdoor
-  initial begin
-    forever begin
-      if (bd_force) begin
-        force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
-        force dut.u_i2c.reg_bus.req_write = bd_req_write;
-        force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
-        force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
-      end else begin
-        release dut.u_i2c.reg_bus.req_valid;
-        release dut.u_i2c.reg_bus.req_write;
-        release dut.u_i2c.reg_bus.req_addr;
-        release dut.u_i2c.reg_bus.req_wdata;
-      end
-      @(bd_force);
+  // Processes that never wait: forced from a waiting one, the bus and the logic it feeds would be
+  // evaluated at every resumption of any process (Sign-off figures, CI time).
+  task automatic bd_force_apply();
+    if (bd_force) begin
+      force dut.u_i2c.reg_bus.req_valid = bd_req_valid;
+      force dut.u_i2c.reg_bus.req_write = bd_req_write;
+      force dut.u_i2c.reg_bus.req_addr = bd_req_addr;
+      force dut.u_i2c.reg_bus.req_wdata = bd_req_wdata;
+    end else begin
+      release dut.u_i2c.reg_bus.req_valid;
+      release dut.u_i2c.reg_bus.req_write;
+      release dut.u_i2c.reg_bus.req_addr;
+      release dut.u_i2c.reg_bus.req_wdata;
     end
-  end
+  endtask
+
+  initial bd_force_apply();
+  always @(bd_force) bd_force_apply();
 `endif
 
   // I2C path: ops handed to the worker, the bus requests it expects, the monitor's open request.
@@ -275,6 +277,10 @@ module tb_top;
 `define TB_FLIP(reg_path, copy, bit_idx) \
     reg_path.copy_q[copy][(bit_idx) % $bits(reg_path.copy_q[0])] <= \
         ~reg_path.copy_q[copy][(bit_idx) % $bits(reg_path.copy_q[0])]
+// Bit dst_bit of one copy set to the inverse of its bit src_bit (the reset garbage).
+`define TB_INVERT(reg_path, copy, dst_bit, src_bit) \
+    reg_path.copy_q[copy][(dst_bit) % $bits(reg_path.copy_q[0])] <= \
+        ~reg_path.copy_q[copy][(src_bit) % $bits(reg_path.copy_q[0])]
 
   // CAL cells reached by the upset test; a generate index must be a constant, so one case each.
   localparam int UPSET_CAL_CELLS = 4;  // cells 0, 17, 30, 47
@@ -1251,6 +1257,7 @@ module tb_top;
     bit trip;
     trip = locked && relock_trip_xing == xing && relock_trip_phase == phase;
     if (trip && out_open < PHASE_OPEN_CYCLES) out_open = PHASE_OPEN_CYCLES;
+    dut_write_check();
     if (rst_n) monitor_cycle();
     drive_cycle();
     if (trip) relock_unlock();
@@ -1291,6 +1298,7 @@ module tb_top;
   end
 
   `include "tb_tasks.svh"
+  `include "tb_dut_write.svh"
   `include "tb_tests.svh"
   `include "tb_tests_rst.svh"
   `include "tb_tests_ctx.svh"
