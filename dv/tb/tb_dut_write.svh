@@ -7,6 +7,7 @@ typedef enum int {
   DW_UPSET,            // upset_copy: target, copy, bit_idx, index
   DW_GARBAGE,          // target 0..2 (commit target, quarantine, selection): bit_idx gets ~src_bit
   DW_COMMIT_TARGET,    // all three copies
+  DW_MODULE_STATE,     // all three copies of quarantine (value) and selection (index)
   DW_TRAIN_LEFT,       // copies 0 and 1 of the training counter
   DW_PHASE,            // u_fc.u_phase, the copies in copy (a mask)
   DW_PHASE_DUE,        // u_fc.u_phase_due, the copies in copy (a mask)
@@ -58,6 +59,16 @@ function automatic void dut_write_commit_target(input longint value);
   dut_write(DW_COMMIT_TARGET, 0, 0, 0, 0, 0, value);
 endfunction
 
+// From the cycle engine too. A variable that two processes of different triggers write by
+// non-blocking assignment can lose a write in Verilator (the second trigger of a time step copies
+// the variable into its update shadow again), so each copy has one writer in the bench: this
+// block, or for CTRL, ORBIT_LEN and the health counters upset_wide's flip blocks (upset_copy
+// sends those flips there). The clear state has both; it is forced only in a test without flips.
+function automatic void dut_write_module_state(input logic [NUM_MODULES-1:0] quar,
+                                               input logic [NUM_MODULES-1:0] sel);
+  dut_write(DW_MODULE_STATE, 0, 0, 0, 0, int'(sel), longint'(quar));
+endfunction
+
 // Each write exactly as the test made it before: a flip reads the copy in this time step, and the
 // writes of one time step land in request order. A task for the force statements; it never waits.
 task automatic dut_write_make(input dut_write_t w);
@@ -87,6 +98,7 @@ task automatic dut_write_make(input dut_write_t w);
         UP_PACK_CAP_FLAGS: `TB_FLIP(dut.u_pack.u_cap_flags, c, w.bit_idx);
         UP_ALLOC_START:    `TB_FLIP(dut.u_pack.u_alloc.u_start, c, w.bit_idx);
         UP_ALLOC_DEFICIT:  `TB_FLIP(dut.u_pack.u_alloc.u_deficit, c, w.bit_idx);
+        // UP_CTRL, UP_ORBIT_LEN, UP_HEALTH_CNT: upset_copy sends them to the flip blocks
         UP_CTRL:           `TB_FLIP(dut.u_i2c.u_regfile.u_ctrl.u_reg, c, w.bit_idx);
         UP_ORBIT_LEN:      `TB_FLIP(dut.u_i2c.u_regfile.u_orbit_len.u_reg, c, w.bit_idx);
         UP_HEALTH_CNT: begin
@@ -114,6 +126,12 @@ task automatic dut_write_make(input dut_write_t w);
     DW_COMMIT_TARGET: begin
       for (int i = 0; i < 3; i++)
         dut.u_ctx.u_commit_target.copy_q[i] <= (MODULE_IDX_BITS + 1)'(w.value);
+    end
+    DW_MODULE_STATE: begin
+      for (int i = 0; i < 3; i++) begin
+        dut.u_ctx.u_quarantine.copy_q[i]  <= NUM_MODULES'(w.value);
+        dut.u_ctx.u_sel_staging.copy_q[i] <= NUM_MODULES'(w.index);
+      end
     end
 `ifndef TB_FC_NETLIST
     DW_TRAIN_LEFT: begin
@@ -177,7 +195,7 @@ always @(n_dut_write_req) begin
   end
 end
 
-// From the cycle engine at every falling edge, before the cycle's requests: the last cycle's all made.
+// From the cycle engine at every falling edge, before the cycle's requests: the last ones all made.
 function automatic void dut_write_check();
   if (n_dut_write_made != n_dut_write_req)
     fail($sformatf("%0d DUT-state writes requested, %0d made", n_dut_write_req, n_dut_write_made));

@@ -214,10 +214,13 @@ function automatic string upset_name(input upset_target_e t);
 endfunction
 
 // Flip one bit of one copy of target t; index picks the instance of an array (xmeta, CAL, counter);
-// bit_idx wraps at the register width. Made by the DUT-write block (tb_dut_write.svh).
+// bit_idx wraps at the register width. Made by the DUT-write block (tb_dut_write.svh), or by
+// upset_wide's flip blocks where those write the copies too (one writer each: tb_dut_write.svh).
 function automatic void upset_copy(input upset_target_e t, input int copy, input int bit_idx,
                                    input int index = 0);
-  if (t == UP_CAL) begin  // module index / UPSET_CAL_CELLS, cell pick index % UPSET_CAL_CELLS
+  if (t == UP_CTRL || t == UP_ORBIT_LEN || t == UP_HEALTH_CNT) begin
+    ru_flip_unnoted(ru_upset_id(int'(t), index), copy, bit_idx);  // tb_upset_regs.svh
+  end else if (t == UP_CAL) begin  // module index / UPSET_CAL_CELLS, cell index % UPSET_CAL_CELLS
     upset_cal_module = (index / UPSET_CAL_CELLS) % NUM_MODULES;
     upset_cal_pick = index % UPSET_CAL_CELLS;
     upset_cal_copy = copy % 3;

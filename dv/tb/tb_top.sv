@@ -809,12 +809,7 @@ module tb_top;
     s = sched_sel[xing];
     sched_quar.delete(xing);
     sched_sel.delete(xing);
-`ifndef TB_TOP_NETLIST
-    for (int i = 0; i < 3; i++) begin
-      dut.u_ctx.u_quarantine.copy_q[i]  <= q;
-      dut.u_ctx.u_sel_staging.copy_q[i] <= s;
-    end
-`endif
+    dut_write_module_state(q, s);  // tb_dut_write.svh
     for (int m = 0; m < NUM_MODULES; m++) trl_model_module_state(xing, m, int'(q[m]), int'(s[m]));
     st_quar = q;
     st_sel  = s;

@@ -367,11 +367,16 @@ endfunction
 
 // Flip one bit of one copy of instance id (regs_upset list) on the cycle being driven last.
 function automatic void ru_flip(input int id, input int copy, input int bit_idx);
+  ru_flip_unnoted(id, copy, bit_idx);
+  ru_note_flip(id, copy % TMR_COPIES, bit_idx);
+endfunction
+
+// upset_copy's flips of registers these blocks also flip; its callers note their own.
+function automatic void ru_flip_unnoted(input int id, input int copy, input int bit_idx);
   ru_flip_reg = id;
   ru_flip_copy = copy % TMR_COPIES;
   ru_flip_bit = bit_idx;
   ru_flip_id++;
-  ru_note_flip(id, copy % TMR_COPIES, bit_idx);
 endfunction
 
 // upset_wide targets (upset_target_e and upset_copy's index) as instances here.
