@@ -293,14 +293,53 @@ least 4,047 s (67 minutes) from the CPU time, more where a build's largest file 
 run is alone; estimated, not measured (``taskset -c 0,1`` was not run), inside the 120-minute
 limit. The half-hour aim is missed (README, Known issues).
 
-Bench speed (README, Known issues): a write into DUT state from inside a test task (upsets,
-forces, the register-bus force loop) makes Verilator re-evaluate the logic it feeds on every time
-step, about half of the simulation CPU in the profiles of small i2c_ops and large fairness;
-routing those writes through one block halved those runs but lost a module-state write in
-``small/upset`` seed 2, so it is not in. The packer's formal stage properties, also bound in
-simulation, compute the expected packets every cycle (about 6 % of small i2c_ops). The object
-cache lives in the build tree, so a clean clone gets no hits. A run's log is buffered until it
-ends.
+Bench speed (README, Known issues): a write into DUT state from a process that waits (a test
+task: upsets, forced values, the reset-tree upsets, the register-bus force loop) made Verilator
+evaluate the logic it feeds at every resumption of any such process, several times a cycle and at
+every time step of the I2C controller. Test code now queues those writes and one block that never
+waits makes them, in the time step of the request and in request order; the force loop never
+waits either. The block fails a run whose write is made in a later time step than its request,
+and the cycle engine, every cycle, one whose writes made differ from its writes requested.
+
+Written by non-blocking assignment from two processes of different triggers, a variable loses a
+write in Verilator 5.052: the second trigger of a time step copies the variable into its update
+shadow again, over the first process's write. That lost the module-state write of ``small/upset``
+seed 2 in this change's first commit, 8da7ba9, where the cycle engine still made it (the earlier
+attempt lost the same write). The engine's module-state write now goes through the block too,
+and ``upset_copy``'s flips of CTRL, ORBIT_LEN and the health counters through upset_wide's flip
+blocks, which also write them, so each of those copies has one writer. Still two: the clear FSM
+state (the block and the flip blocks; forced only in a test without flips) and the CAL cells
+(the CAL upset block and the flip blocks, as before this change). The count check above does not
+see such a loss (the write is made, then overwritten); the tests' frame and counter checks do.
+
+Figures (simulator CPU, instrumented builds, the runner of ``make tb-test`` on part of the list,
+load average 23 to 31 on the 8 cores throughout; before: 7f61267, after: 8da7ba9 for
+``small i2c_ops``, 9b47095 for the rest):
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   run | before | after
+   ``small i2c_ops 1``, side by side | 576.9 s | 410.4 s (-29 %); the same log, the same coverage points of rtl/ and dv/sva/ hit (1,862 of 2,243)
+   14 small runs of the changed writes (``upset`` 1 and 2, ``upset_wide``, ``regs_upset``, ``clear_upset``, ``reset_upset``, ``ctx_reset``, ``ctx_cov_wdog``, ``ctx_wdog_force``, ``phase_restart``, ``relock_jump``, ``train_wdog``, ``train_len``, ``smoke``; seed 1 unless named), side by side | 41.9 s | 29.8 s (-29 %); every log the same, every run's coverage points hit the same
+   ``small random 1``, ``fairness_share 1``, ``cover_walk 1``, ``ctx_isolation 1``, side by side | 8.3, 53.8, 11.6, 13.8 s (87.4 s) | 6.6, 46.4, 7.7, 11.0 s (71.6 s, -18 %); the same logs and coverage points
+
+After only, passing: on 8da7ba9 ``small i2c_ops_clear`` 391.2 s, ``i2c_cut`` 354.4 s,
+``i2c_regs`` 268.4 s, ``i2c_wdog_high`` 206.5 s, ``i2c_spikes`` 172.9 s, ``saturate_cnt``
+140.9 s, ``i2c_cover`` 27.5 s; on 9b47095 ``small upset`` 3 and 4, ``staging 1``, ``ctx_ops 1``,
+``relock_upset 1``, ``ctx_sat_quar 1``. Not run: the rest of the list (stopped for time on the
+loaded machine), the large build (its bench build waited for the large-bench lock past the end of
+the work), ``make coverage``; so the whole list's CPU, its verdicts and its coverage after the
+change are not measured, nor CI on 2 cores.
+
+Profile after (``perf record`` on ``small i2c_ops``, 8da7ba9): sequential logic of the design
+and its bound checkers, evaluated once a cycle, 72 %; combinational logic 13 % (27 % before), now
+evaluated once a cycle except the I2C target's input logic, fed by the controller's timed
+process; Verilator's assertion control (``$assertoff`` at run time) 5 %; model calls 3 %. The
+packer's formal stage properties, also bound in simulation, still compute the expected packets
+every cycle (about 6 % of small i2c_ops before this change); not changed. The object cache lives
+in the build tree, so a clean clone gets no hits. A run's log is buffered until it ends.
 
 Synthesis
 =========

@@ -205,9 +205,14 @@ Weaknesses found:
   pointer for a later read; no test cuts a pointer byte.
 - Bound checkers are on only once reset is applied; the context store's sequence and ownership
   properties pause after a backdoor write until IDLE, the hand-over checkers across a phase restart.
-- Bench speed: DUT writes from test tasks take about half the CPU of small i2c_ops and large
-  fairness; no object-cache hits on a clean clone; a run's log is buffered until it ends
-  (Sign-off figures, CI time).
+- Bench speed: DUT writes from test tasks now go through one block that never waits (small
+  i2c_ops 577 s to 410 s of CPU, 18 other small runs 129 s to 101 s, the same logs and coverage
+  points); two non-blocking writers of different triggers lose writes in Verilator, which the
+  block's request and made counts do not see, and the clear FSM state and the CAL cells still have
+  two; the whole list, the large build and `make coverage` not run after the change, so CI on 2
+  cores is still not measured; the packer's formal stage properties still run every cycle; no
+  object-cache hits on a clean clone; a run's log is buffered until it ends (Sign-off figures, CI
+  time).
 - Coverage: a listed miss (`miss` in `dv/cov/waivers.txt`) passes whatever its figure (none is
   listed now); the sums count a parameterised copy of a module as its own design unit; unit-bench
   hit counts of always_comb lines depend on Verilator's scheduling (the points hit do not).
