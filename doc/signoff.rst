@@ -328,8 +328,11 @@ load average 23 to 31 on the 8 cores throughout; before: 7f61267, after: 8da7ba9
 After only, passing: on 8da7ba9 ``small i2c_ops_clear`` 391.2 s, ``i2c_cut`` 354.4 s,
 ``i2c_regs`` 268.4 s, ``i2c_wdog_high`` 206.5 s, ``i2c_spikes`` 172.9 s, ``saturate_cnt``
 140.9 s, ``i2c_cover`` 27.5 s; on 9b47095 ``small upset`` 3 and 4, ``staging 1``, ``ctx_ops 1``,
-``relock_upset 1``, ``ctx_sat_quar 1``. Not run: the rest of the list (stopped for time on the
-loaded machine), the large build (its bench build waited for the large-bench lock past the end of
+``relock_upset 1``, ``ctx_sat_quar 1``, and the list's other 146 small runs (1,041 s), which
+include the known failures ``small relock_check`` 1 and 2 and ``small restart_miss`` 1: they
+pass. Not run: on 9b47095 the 14 long small runs above, ``i2c_wdog``, ``i2c_partial``,
+``i2c_config``, ``ctx_read_refused``, ``ctx_upset_single`` 1 to 3 and ``fairness_resync``
+(stopped for time on the loaded machine), the large build (its bench build waited for the large-bench lock past the end of
 the work), ``make coverage``; so the whole list's CPU, its verdicts and its coverage after the
 change are not measured, nor CI on 2 cores.
 
