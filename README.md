@@ -209,8 +209,9 @@ Weaknesses found:
   i2c_ops 577 s to 410 s of CPU, 18 other small runs 129 s to 101 s, the same logs and coverage
   points); two non-blocking writers of different triggers lose writes in Verilator, which the
   block's request and made counts do not see, and the clear FSM state and the CAL cells still have
-  two; after the change 160 of the list's small runs pass, the long I2C and context ones, the large
-  build and `make coverage` not run, so CI on 2 cores is still not measured; the packer's formal stage properties still run every cycle; no
+  two; on the fix 146 of the list's 160 small runs pass (8 of the other 14 passed on the first
+  commit), the rest, the large build and `make coverage` not run, so CI on 2 cores is still not
+  measured; the packer's formal stage properties still run every cycle; no
   object-cache hits on a clean clone; a run's log is buffered until it ends (Sign-off figures, CI
   time).
 - Coverage: a listed miss (`miss` in `dv/cov/waivers.txt`) passes whatever its figure (none is
