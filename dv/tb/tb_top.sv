@@ -1311,6 +1311,11 @@ module tb_top;
 `endif
   `include "tb_tests_cover.svh"
 `ifndef TB_FC_NETLIST
+`ifndef TB_TOP_NETLIST
+  `include "tb_tests_upset_cut.svh"  // writes trl_ctx's decode register and trl_fc's phase copies
+`endif
+`endif
+`ifndef TB_FC_NETLIST
   `include "tb_tests_train_voter.svh"  // forces trl_fc's phase and training counter copies
 `endif
 
@@ -1357,6 +1362,11 @@ module tb_top;
     else if (pack_resync_test_known(test_name)) run_pack_resync_test(test_name);  // in tb_tests_pack_resync.svh
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
     else if (ctx_cov_test_known(test_name)) run_ctx_cov_test(test_name);  // in tb_tests_ctx_cov.svh
+`ifndef TB_FC_NETLIST
+`ifndef TB_TOP_NETLIST
+    else if (upset_cut_test_known(test_name)) run_upset_cut_test(test_name);  // in tb_tests_upset_cut.svh
+`endif
+`endif
 `ifndef TB_FC_NETLIST
 `ifndef TB_TOP_NETLIST
     else if (test_name == "phase_restart") run_phase_restart();  // in tb_tests_phase.svh
