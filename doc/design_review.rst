@@ -360,10 +360,10 @@ a code of the table.
      - A check pass cut on its last row: "counting only steps made" puts the result at step 0
        of the new lock, before the redone pass reads row 9; the cut-work table says step 1.
      - serious (text)
-     - The commit row of the cut-work table defers to the check-pass row (result at step 1);
-       the commit FSM restarts its step count when the lock drops in CHECKING right after a
-       step edge (the result then comes at step 1, from the cut pass, all of whose rows were
-       read before the forced value; the pass itself is not run again).
+     - The commit row of the cut-work table defers to the check-pass rows: a pass cut before
+       its last row runs again in crossing 0; one cut on the cycle of its last row is complete
+       (every row read) and gives its result at step 1 (the commit FSM restarts its step count
+       when the lock drops in CHECKING right after a step edge).
      - ``small/relock_check``, ``large/relock_check`` (cuts on rows 9, 8, 5, 0; images failing
        on row 9 only); ``large/restart_ctx`` seed 101
    * - J5
@@ -384,7 +384,8 @@ a code of the table.
        on the step's cycle (k+1, 0), which the table does not name. In locked running a
        command waits only on its step's cycle, so no other acceptance changes. trl_ctx_commit's bound checker: a
        committed command is never overwritten before its step, the command applied at a step
-       is the one committed last.
+       is the one committed last. A STAGE_WIN write is refused (STAGE_CLOSED) under the same
+       rule while a committed staging write waits for its step (trl_ctx_acc).
      - not run
    * - J7
      - The scrub while unlocked (phase 0) is not stated: one row only would be visited.

@@ -339,6 +339,13 @@ relock_noise     both   design review cases R3, R4: a sender that strobes only f
                         relock by the sender's next strobe, frames from crossing 6 of the new lock;
                         then 20 more noise strobes on one phase without a restart; WDOG_TRIP_CNT 4
                         at the end. In the list: small seeds 1..3, large seed 101
+relock_noise_p   small  Fast commands: noise on the run's own phase. Six sender moves to phase p
+                        (8, 9, then drawn), a strobe every crossing; after the move's strobe 3, 2
+                        or 1 a crossing without the sender's strobe and a noise strobe on p:
+                        restart on the fourth strobe of the table + 2, not after the noise, relock
+                        by the sender's next strobe, frames from crossing 6 of each lock against
+                        the model, FC_PHASE_ERR_CNT and FC_CODE_ERR_CNT as driven, WDOG_TRIP_CNT 6.
+                        Kills mutant M33. In the list: small seeds 1, 2
 relock_unlocked  both   phase-jump review case J1: three noise strobes (codes outside the table)
                         on the first unlocked cycles after reset and after each of six restarts
                         (four jumps as relock_upset, u_phase and u_phase_due in turn, then two
@@ -368,6 +375,24 @@ relock_check     both   phase-jump review case J4: eight check passes cut on row
                         two-bit flip in a staging row-9 word (CHECK_UNCORR); CTX_STATUS on (1, 4)
                         CHECKING, the result LOADING with the code, ABORT, the bank kept. In the
                         list: small seeds 1, 2, large seed 101
+relock_redo      both   cut-work table, check pass: five passes of good images cut on rows 9, 8,
+                        6, 3 and 0, a staging word of row 5 changed on (0, 0) of the new lock:
+                        the pass cut on its last row complete (ARMED in crossing 3), the others
+                        run again in crossing 0 (CHECK_CRC in crossing 3); ABORT to IDLE;
+                        ``+REDO_ROW=r`` cuts every pass on row r. In the list: small seeds 1, 2,
+                        large seed 101
+relock_cmd       both   phase-jump review case J6: STAGE, COMMIT, ABORT, QUARANTINE and CLEAR, each
+                        requested on (j, p) and its step j cut by a forced value or a jump on
+                        (j+1, 0), on (j, 9), or on (j, q), p < q <= 8, with the write pending;
+                        ERR_CODE cleared while unlocked. After the relock: a QUARANTINE requested
+                        in crossing 0 refused (CMD_REFUSED in the answer and ERR_CODE, MOD_STATE
+                        unchanged); a probe on (1, 0) answered as the command at step 0 leaves the
+                        store (ABORT after STAGE, ALIGN_DELAY refused ALIGN_ACTIVE after COMMIT,
+                        STAGE after ABORT, CLEAR after QUARANTINE, QUARANTINE after CLEAR);
+                        CLEAR_BUSY in crossing 1 and not in 2 after STAGE and CLEAR, the zeroed
+                        bank's rows; one restart with nothing cut, its crossing-0 command
+                        accepted. Every frame from crossing 6 against the model. In the list:
+                        small seeds 1, 2, large seed 101
 relock_scrub     small  phase-jump review case J7: three restarts each followed by 4,100..5,000
                         cycles without a strobe; six single-bit flips per span in distinct banks
                         and rows (staging too), spread from the second unlocked cycle to 600
@@ -699,9 +724,11 @@ accuracy                                   backdoor    bulk calibration (48 CAL 
 reset, reset_upset                         backdoor    a request in flight at the reset cycle
 phase_restart, restart_ctx, restart_miss,  backdoor    reads and commands placed between restarts
 relock_offphase, relock_upset,                         and timed to the cut work
-relock_jump, relock_noise, relock_unlocked,
-relock_lock, relock_armed, relock_check,
-relock_scrub
+relock_jump, relock_noise,
+relock_noise_p, relock_lock,
+relock_unlocked, relock_armed,
+relock_check, relock_scrub,
+relock_redo, relock_cmd
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on
@@ -1009,13 +1036,15 @@ ctx_check_row_pairs         ctx_check_row on every pair of bits too   bmc, bitwu
                             (a product of two bits would show)                                step 5 open
                                                                                               after 5 min;
                                                                                               by name only
-ctx_check_ref               ctx_check with the reference's own        prove, abc pdr   --     NOT CLOSED
-                            bitwise CRC (no cut)                                              (result and
-                                                                                              contract open
-                                                                                              at PDR frames
-                                                                                              15, 19; 7.5
-                                                                                              min); by name
-                                                                                              only
+ctx_check_step              the CRC register's load value on a row    prove, ABC       --     PASS, 53 s
+                            update is the bitwise CRC-32 of the       BDDs, 2 frames
+                            register and the row, every value, one    from a free
+                            cycle after any state                     state
+ctx_check_ref               the check, no cut, against the            prove, abc       --     PASS, 30 s
+                            reference's own bitwise CRC: result and   scorr; pdr
+                            the two CRC registers equal; load value
+                            on a row update from ctx_check_step,
+                            ctx_check's rules assumed
 ==========================  ========================================  ===============  =====  ==============
 
 commit_progress_bound_free and commit_progress_clear_free run in ``make formal-ctx-long`` (outside
@@ -1038,6 +1067,9 @@ check result held from done to the next start,   commit_free, progress_free  ctx
 cleared by start, no code without done           (free result)
 the CRC register update is the bitwise CRC-32    ctx_check (update cut)      ctx_check_row
 of the row taken the cycle before
+the CRC register's load value on a row update    ctx_check_ref               ctx_check_step
+is that update (every value)
+ctx_check's four rules (load value free)         ctx_check_ref               ctx_check
 update and reference row linear over GF(2)       ctx_check_row               by construction: the
                                                  (unit vectors)              check's masks and
                                                                              XORs, the reference's
@@ -1057,6 +1089,7 @@ Planted faults for the context-store proofs (deliberate test bugs on scratch cop
 fault (file)                                         proof                       result
 ===================================================  ==========================  ==============
 CRC polynomial 0xEDB88321 (trl_ctx_check)            ctx_check_row               FAIL, 50 s
+the same                                             ctx_check_step              UNKNOWN, 227 s
 weight -32 not flagged (trl_ctx_check)               ctx_check                   FAIL, 19 s
 rows taken in any order (trl_ctx_check)              ctx_check                   FAIL, 17 s
 layer-2 view not gated by the target (trl_ctx)       ctx_view                    FAIL, 85 s

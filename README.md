@@ -91,8 +91,8 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 |---|---|---|
 | tests | this landing (7e56c0c, clean clone): lint and elab clean on both builds, `model-test` 393 of 393, unit benches 15 of 15, the top-level list not finished at the landing (its first 12 runs, the longest, passed); earlier, c8ba35b, **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
 | coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
-| formal | 15 of 15 PASS, 667 s (on the loaded machine); the two long proofs PASS, 72 s and 220 s | `make formal`, 7e56c0c; `make formal-ctx-long`, RTL of 225003e |
-| mutants | 30 rows: 28 killed, 1 equivalent, 1 waived, 0 survived | `make mutants`, c8ba35b |
+| formal | 17 of 17 PASS, 514 s at two jobs on the loaded machine (15 of 15 in 667 s in CI on 7e56c0c; ctx_check_step and ctx_check_ref add about 85 s at one job); the two long proofs PASS, 72 s and 220 s | `make formal`, 1603ac0; `make formal-ctx-long`, RTL of 225003e |
+| mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived; three drawn lines not rows (Known issues) | `make mutants`, 5bacac8 (4 jobs) |
 | CI time | this landing (7e56c0c): checks and bench builds 1,171 s beside one place-and-route run, the rest not finished at the landing; earlier, c8ba35b: 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 14 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_in_module's second attempt: +756.5 / +1485.8 ps, hold +7.7 ps); trl_mac_l2, trl_regarray, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module) (trl_pack_lane 1b446e5) |
@@ -147,22 +147,29 @@ Not yet built or not yet run:
 - Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
   model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
   on (they pause for a COPY cut by a restart).
-- Formal: commit_check closes only with the check's CRC register cut free (the commit rules
-  read the check's code, not the CRC value); the uncut form is open after 16 minutes;
-  ctx_check_ref is open and ctx_check_row_pairs undecided (ctx_check_crc, a Yosys miter decided
-  by ABC's BDDs, proves the CRC row update instead); first-frame checks not rerun; pack_lane
-  rests on two harness lemmas (Sign-off figures, Formal).
-- Mutants: a unit's share of the 30 is the draw's (4 rows, trl_fmt 2), not its size (Sign-off
-  figures, Mutants); not redrawn.
+- Formal: ctx_check_ref now closes (the check, no cut, against the reference's own bitwise
+  CRC-32, with ctx_check_step's lemma on the register's load value). commit_check closes with the
+  check's CRC register cut free; the uncut form is still open as one run (16 minutes), and its
+  statement is commit_check's, since a cut only adds behaviours and the commit rules read the
+  check's code, not the CRC value. ctx_check_row_pairs is undecided (bounded; ctx_check_crc and
+  ctx_check_step prove the row update for every value instead); first-frame checks not rerun;
+  pack_lane rests on two harness lemmas (Sign-off figures, Formal).
+- Mutants: a unit's share of the first draw's 30 is the draw's (4 rows, trl_fmt 2), not its size;
+  the second draw's 13 (over the lines changed from 4d355bf to 7f61267) is by changed lines
+  (Sign-off figures, Mutants). Three of its 16 lines are not rows: M31 (trl_fc's TEST decode from
+  any strobe) and M38, M41 (two reset values in trl_in_module) pass every test run on them and no
+  proof settles them; argued without effect at the ports, not proved. The 43 rows are not run on
+  a clean clone (4 jobs on the loaded machine).
 - `cover_walk` requests its commands on phases 2..6 only; phase-0 requests are run by directed
   tests (`ctx_clear_phase`, `ctx_clear_offset`, `ctx_abort_armed`); a walk on every phase passed
   seeds 1..10 on a scratch copy and is not in the list.
 
-Failing tests (`dv/tests/known_fail.txt`; found and fixed this landing: Sign-off figures, Tests
-and targets):
-- `relock_check` and `small/restart_miss`: a check pass cut on its last row's cycle gave its result
-  at step 0 of the new lock; trl_ctx_commit's fix (large/restart_ctx seed 101 passes with it) came
-  after these runs, which were not rerun on the merged RTL before the landing.
+Failing tests (`dv/tests/known_fail.txt`):
+- `relock_redo`: a check pass cut on rows 3..8 (forced on (k+1, 5)..(k+2, 0)) is not run again
+  over its rows in crossing 0 (Interface specification, Phase restart, cut work): a staging word
+  of row 5 changed on (0, 0) of the new lock is not read, so the commit is ARMED in crossing 3
+  where the table gives CHECK_CRC. Cuts on rows 0..2 and on the last row's cycle are right (small
+  seed 1 with `+REDO_ROW=r`, each row; seeds 1 and 2 of the list fail on their row-8 cut).
 
 Missed or unmeasured targets:
 - CI time on 2 cores: not measured; at least 77 minutes from the CPU time (9,241 s), inside the
@@ -177,24 +184,30 @@ Weaknesses found:
   crossing; one that strobes only for commands leaves the block unlocked after a restart until
   its next strobe (J3) and has no guard against noise strobes with codes of the table in step
   with the crossing (J2, not run); a noise strobe carrying a code of the table still ends an
-  off-phase run; a context write whose step a forced value cuts is not specified (J6; tests place
-  none there). A clear cut by a restart rewrites row 0 on every unlocked cycle (the units cannot
-  see the cycle (0, 0) the specification names): a two-bit flip put into that row while
-  unlocked is overwritten, not counted (not run). A 4-of-6 vote of counter and shadow, which
+  off-phase run; a cut CTX_CMD applies at step 0 of the new lock (J6, `relock_cmd`); a cut
+  STAGE_WIN write waits for step 0 likewise and a second one in crossing 0 is refused, but the
+  model does not have that rule and no suite test places one there. A clear cut by a restart
+  rewrites row 0 on every unlocked cycle (the units cannot see the cycle (0, 0) the
+  specification names): a two-bit flip put into that row while unlocked is overwritten, not
+  counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
-- Phase jumps and restarts: a check pass cut on its last row's cycle gives its result at step 1
-  of the new lock from the cut pass (all its rows were read before the forced value), not from a
-  pass run again as the cut-work table words it; the specification's rows (0, 2)..(1, 1) of
-  that pass are not checked against trl_ctx's first rows after a relock. A transient on trl_fc's
-  voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
+- Phase jumps and restarts: a check pass cut on rows 3..8 does not read a staging word changed in
+  crossing 0 of the new lock before its row's presentation there, so its result is not that of
+  the pass run again (`relock_redo`, failing tests above); one cut on its last row's cycle is
+  complete, as specified. A transient on trl_fc's voted lock net drops the lock with no phase
+  trip counted, and one on the relock select restarts
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
 - Single-copy pipeline flops (trl_in with its decode select and pattern load, trl_mac's per-lane
   phase copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events and its two
   mismatch-report delay flops, the packer's win and share, the I2C shift register, held bytes and
   read snapshot, trl_in's cut-arrival flop and each module's read, decode and load copies of the
-  phase control): an upset spoils one frame, count, deficit update
-  or I2C word (NACKed); the single-copy datapath reset voter can reset the datapath for a cycle.
+  phase control, trl_ctx's decode register data and corrected flags): an upset spoils one frame,
+  count, deficit update or I2C word (NACKed); the single-copy datapath reset voter can reset the
+  datapath for a cycle. In the COPY an upset of the decode register leaves a correctable error,
+  except on a word corrected in that cycle (re-encoded: a valid wrong codeword, two events). The
+  uncorrectable flags are triplicated, but a SET in a SECDED decoder loads all three copies:
+  the module is quarantined (or the commit aborted or poisoned) as for an uncorrectable word.
 - A backdoor load within 3 cycles after a flip into the same row loses its word to the pending
   scrub write-back (Test access rules so); tests that then commit rewrite the word.
 - The model resolves counters and status per crossing: tests read them a crossing after an event
