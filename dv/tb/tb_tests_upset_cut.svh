@@ -13,20 +13,16 @@ int uc_case = -1;  // +CASE=n: run case n only
 
 // Test access names no point in the decode register (data and uncorrectable flag of the word of
 // each bank presented this cycle); these are trl_ctx's own names for it, next to the bank arrays
-// of Test access. With the flags triplicated (u_dec_uncorr, one bit per bank and word in each
-// copy) build with +define+TB_DEC_UNCORR_TMR: the upset is then one bit of one copy.
+// of Test access: the data (one copy) and the triplicated flags (u_dec_uncorr, bit 18 b + w).
 function automatic void flip_dec_data(input int b, input int w, input int bit_idx);
   dut.u_ctx.dec_data_q[b][w][bit_idx] <= ~dut.u_ctx.dec_data_q[b][w][bit_idx];
 endfunction
 
+// One bit of one copy: a cycle of voter mismatch, as the model is told.
 function automatic void flip_dec_uncorr(input int b, input int w, input int copy);
-`ifdef TB_DEC_UNCORR_TMR
   `TB_FLIP(dut.u_ctx.u_dec_uncorr, copy, b * CTX_WORDS + w);
   trl_model_voter_mismatch((phase == 0) ? xing - 1 : xing,
                            (phase == 0) ? CYCLES_PER_XING - 1 : phase - 1);
-`else
-  dut.u_ctx.dec_uncorr_q[b][w] <= ~dut.u_ctx.dec_uncorr_q[b][w];  // one flop: copy unused
-`endif
 endfunction
 
 // Cycle of COPY step c (0..9): staging row (p - 2) mod 10 presented on (j+4, c+1), (j+5, 0).
