@@ -496,6 +496,24 @@ ctx_commit_resync   small  RESYNC on the SWAP crossing; then on the COMMIT step'
 ctx_upset_staging   both   single and double flips into staging in CHECKING and in ARMED:
                            singles swap; CHECK_UNCORR and ABORT_UNCORR (RESULT, ERR_CODE), no
                            SWAP; the word rewritten, the commit goes through
+upset_copy          small  release review finding 2: ten commits, on COPY cycle c of the c-th one bit
+                           of staging's decode register (a bit no frame uses) flipped for one
+                           cycle: RESULT COMMITTED, every codeword of the bank equal to the image's
+                           (``mem_q`` peek) and its window word; CORR_CNT at most one above the
+                           model's (the correctable error a stored-codeword copy leaves)
+upset_uncorr_flag   small  release review finding 3: one copy of one uncorrectable flag of the
+                           decode register (``u_dec_uncorr``) set for one cycle: staging's in the
+                           check pass, in ARMED and on a COPY cycle, a live module's own in ARMED;
+                           RESULT COMMITTED, MOD_STATE as the model's, no module quarantined
+relock_check_flip   small  release review finding 4: check passes cut on rows 8, 5, 3, 1 (forced
+                           values, jumps), a two-bit flip while unlocked into a staging row read
+                           before the cut: CTX_STATUS CHECKING on (1, 4), LOADING with CHECK_UNCORR
+                           on (3, 4) against the model; the bank kept
+relock_copy_flip    small  release review finding 5: COPYs cut on their first and last
+                           presentation, the last row's write and a drawn cycle, a single-bit flip
+                           into the target's bank while unlocked (a row the model's unlocked span
+                           visits): CORR_CNT one up as the model's, RESULT COMMITTED, the bank equal
+                           to the image
 ctx_sat_quar        both   all saturated, one module quarantined; commits to another module and
                            to the quarantined one (released at the SWAP)
 ctx_bcr_armed       small  ORBIT_LEN 24, commit armed, BCR on the crossing with BC 23: one

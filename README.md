@@ -170,6 +170,10 @@ Failing tests (`dv/tests/known_fail.txt`):
   of row 5 changed on (0, 0) of the new lock is not read, so the commit is ARMED in crossing 3
   where the table gives CHECK_CRC. Cuts on rows 0..2 and on the last row's cycle are right (small
   seed 1 with `+REDO_ROW=r`, each row; seeds 1 and 2 of the list fail on their row-8 cut).
+- `relock_check_flip`: the same fault seen through a staging word: a check pass cut on rows 1..8,
+  then a two-bit flip while unlocked into a row it had read; the pass is not run again, so the
+  commit is ARMED at step 1 and aborts at step 2 (ABORT_UNCORR) where the table and the model give
+  LOADING with CHECK_UNCORR at step 1 (small seeds 1 and 2, every case).
 
 Missed or unmeasured targets:
 - CI time on 2 cores: not measured; at least 77 minutes from the CPU time (9,241 s), inside the
