@@ -139,7 +139,7 @@ module trl_ctx
   //   forced F   the copy reads the row due, the decode row 0. Either is a whole-row read whose
   //              tag follows it, so write-back, check, copy and window reads take it by its tag;
   //              F makes no step and the frames reading its rows are dropped (Phase restart).
-  //              A jump shown as a value in 0..9 likewise reads the row due for that cycle.
+  //              A jump is a forced value too (trl_fc shows 15 on it).
   //   F + 1      it does not: unlocked, the next free row
   // Copies and tags load the same value every cycle: a write-back goes to the row its bank read.
   assign free_row_next = (rows_q.free_row >= LAST_ROW) ? '0 : rows_q.free_row + ROW_BITS'(1);

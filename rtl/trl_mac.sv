@@ -256,7 +256,8 @@ module trl_mac
   // locking strobe now; phase 0 after a forced value. A copy equals the decode of its own cycle's
   // phase on every locked cycle but F; where it differs, no lane result is used:
   //   unlocked   the lanes run phase 1, on the locking cycle (0, 0) too; A, B and C are cleared,
-  //              lat.valid is 0 until (4, 9), and frame 0's first load is at (2, 1).
+  //              frame -1 runs through the lanes but its event is not valid, so it is dropped;
+  //              frame 0's first load is at (2, 1).
   //   forced F   the lanes run the phase due, where the decode runs none (a jump shows 15 too:
   //              Timing, Phase restart). What they load at F's edge is read only with
   //              lat.valid, 0 from F + 1 (lat_ctl loads on phase 8 only, and C is cleared while

@@ -35,8 +35,8 @@ module trl_pack
   //   forced F   ph shows the phase due. The D and s update (phase_live) and the lane (send flags,
   //              lane_sof, the training count: ph_live) are 0 on F as the decode was; the other
   //              stages load registers of the cut crossing, which no valid frame reads before the
-  //              new lock's captures reload them in order. A jump shown as a value in 0..9 acts
-  //              as the phase due for that cycle: its crossing is cut by the restart
+  //              new lock's captures reload them in order. A jump is a forced value too
+  //              (trl_fc shows 15 on it)
   //   F + 1      it does not: 0
   logic [CYCLES_PER_XING-1:0] ph;
   logic [CYCLES_PER_XING-1:0] ph_next;
