@@ -1321,7 +1321,9 @@ module tb_top;
 `endif
 `endif
 `ifndef TB_FC_NETLIST
+`ifndef TB_TOP_NETLIST
   `include "tb_tests_train_voter.svh"  // forces trl_fc's phase and training counter copies
+`endif
 `endif
 
   initial begin
@@ -1386,7 +1388,9 @@ module tb_top;
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh
 `ifndef TB_FC_NETLIST
+`ifndef TB_TOP_NETLIST
     else if (train_voter_test_known(test_name)) run_train_voter_test(test_name);  // in tb_tests_train_voter.svh
+`endif
 `endif
     else run_test(test_name);
   end
