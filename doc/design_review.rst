@@ -402,3 +402,79 @@ a code of the table.
        (Phase restart).
      - trl_fc's bound checker (``a_phase_step``: a planted shared next-value net fires it);
        ``small/relock_upset`` (shadow jumps)
+
+Release review
+==============
+
+A reading of every RTL file against the Interface specification, in the order phase restart,
+radiation tolerance, 400 MHz timing, I2C and X sources, by a reviewer outside the design; five
+cases confirmed by scratch runs of the small bench (outside the suite), the rest by reading.
+Found nothing wrong in trl_fc's jump detection, code filter, off-phase runs, lock and
+``u_bc_synced``, the missed-beat count, the redone clear, the reset tree, the I2C synchronizers
+and filter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - sev.
+     - fix
+     - test or run that covers it
+   * - F1
+     - A CTX_CMD cut by a restart is overwritten by one requested in crossing 0 of the new lock
+       (accepted, ACKed, lost).
+     - corrupt
+     - Refused while a committed command waits for a step (Phase restart, cut work); the same
+       for a STAGE_WIN write (STAGE_CLOSED).
+     - ``small/relock_cmd``, ``large/relock_cmd``; ``small/relock_stage`` (cut STAGE_WIN)
+   * - F2
+     - One upset of staging's single-copy decode register during a COPY writes a valid wrong
+       codeword into the module's bank: silent, lasting, RESULT COMMITTED.
+     - corrupt
+     - The COPY writes the stored codeword; only a corrected word is re-encoded (Commit).
+     - ``small/upset_copy`` (a flip on each of the ten COPY cycles, the bank read back)
+   * - F3
+     - One upset of an uncorrectable flag of the decode register quarantines a module until
+       software commits again.
+     - lasting
+     - The flags are triplicated and voted (``u_dec_uncorr``); a SET inside a SECDED decoder
+       still acts as an uncorrectable word (README, Weaknesses).
+     - ``small/upset_uncorr_flag`` (check pass, ARMED, COPY, a live module)
+   * - F4
+     - A check pass cut before its last row finishes on the unlocked row stream, not run again:
+       a staging row changed while unlocked is not checked (ARMED, then ABORT_UNCORR).
+     - spec
+     - The pass rewinds to its state after row 0 and takes rows 1..9 at (0, 3)..(1, 1) of the new
+       lock (Phase restart, cut work: row 0 as last presented before (0, 3)).
+     - ``small/relock_check_flip``, ``small/relock_redo``, ``large/relock_redo``
+   * - F5
+     - A COPY cut by a restart goes on writing while unlocked: a flip into the target bank then
+       is overwritten, not counted.
+     - spec
+     - COPY writes only while locked on phases 0..9, and runs again from crossing 0 to (1, 2).
+     - ``small/relock_copy_flip``; ``small/relock_stage`` (a flip into rows 9 and 0 of a redone COPY)
+   * - F6
+     - The register file's phase-9 write-commit decode drives about 620 field enables (34,560
+       copy-flop enables in the large build).
+     - timing
+     - See the README's Phase control line.
+     - Sign-off figures, Synthesis (loads)
+   * - F7
+     - Comments: a jump "shown as a value in 0..9" (trl_fc shows 15); trl_mac's lat.valid.
+     - style
+     - Rewritten.
+     - none
+   * - F8
+     - trl_pack_alloc's P, p, partial-round order, winners and share are single-copy: one upset
+       leaves the deficits' sum off zero for good.
+     - lasting
+     - Triplicated and voted; the phase 1 to 3 flops (x, S(l)) can still do it (README,
+       Weaknesses).
+     - ``a_deficit_zero_sum`` in every run; a one-copy upset run outside the suite (no suite test)
+   * - F9
+     - The known-failure list still named relock_check and restart_miss, which pass.
+     - process
+     - Removed.
+     - ``small/relock_check``, ``small/restart_miss``
