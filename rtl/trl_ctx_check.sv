@@ -1,5 +1,6 @@
 // Commit check of the staging image (CHECKING): one pass over stream rows 0..9, CRC-32 against
-// STAGE_CRC, uncorrectable flags and the range check; lowest failing code wins.
+// STAGE_CRC, uncorrectable flags and the range check; lowest failing code wins. A pass the lock
+// drop cuts before its last row reads its rows again in crossing 0 of the new lock.
 module trl_ctx_check
   import trl_pkg::*;
 (
@@ -7,6 +8,7 @@ module trl_ctx_check
     input logic rst_ni,  // single-copy flops
     input tmr_rst_t rst_tmr_ni,  // one per TMR copy
     input logic start_i,  // step entering CHECKING, (k+1, 0)
+    input logic open_i,  // locked, post-reset clear done: falls on F + 1 of a phase restart
     input logic [ROW_BITS-1:0] row_i,  // stream row presented this cycle
     input logic [CTX_WORDS-1:0][DATA_BITS-1:0] data_i,  // staging row, corrected, from flops
     input logic [CTX_WORDS-1:0] uncorr_i,  // staging row uncorrectable flags
@@ -119,6 +121,12 @@ module trl_ctx_check
   logic                                 active;  // pass open, waiting for next_row
   logic [  ROW_BITS-1:0]                next_row;
   logic                                 take;
+  logic                                 first_row;  // row 0 taken: the pass starts with it
+  logic                                 restart;  // CRC and flags back to the pass's start
+  logic                                 rewind;  // CRC and flags back to the state after row 0
+  logic                                 cut_start;
+  logic                                 in_cut;
+  logic                                 rows_due;
   logic                                 row_uncorr;
   logic                                 row_range_err;
   logic                                 zero_err;
@@ -126,8 +134,46 @@ module trl_ctx_check
   logic                                 bias_err;
   logic [CRC_GROUPS-1:0][DATA_BITS-1:0] crc_part_d;
 
-  // Rows in image order only: row 0 is the first presented after start_i, then every next row.
-  assign take = active && !start_i && (row_i == next_row);
+  // ---------------------------------------------------------------- phase restart (cut pass)
+  // Spec (Phase restart, cut work): a pass cut before its last row runs again in crossing 0, rows
+  // 0..9 presented (0, 2)..(1, 1). The stream presents the row due only from (0, 3): (0, 1) and
+  // (0, 2) carry free rows read while unlocked. So a cut pass keeps row 0, as last presented
+  // (before the forced value, or again while cut up to (0, 2)), and takes rows 1..9 from (0, 3),
+  // the third open cycle. A fall of open_i after row 9 was taken, (k+2, 1), cuts nothing.
+  typedef struct packed {
+    logic open_1;  // open_i one cycle ago
+    logic open_2;  // two cycles ago
+  } open_hist_t;
+
+  open_hist_t open_hist_d;
+  open_hist_t open_hist_q;
+  logic       mm_open;
+
+  assign open_hist_d = '{open_1: open_i, open_2: open_hist_q.open_1};
+
+  trl_tmr_reg #(
+      .WIDTH($bits(open_hist_t))
+  ) u_open_hist (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (open_hist_d),
+      .q_o       (open_hist_q),
+      .mismatch_o(mm_open)
+  );
+
+  logic cut_q;
+
+  assign rows_due = open_i && open_hist_q.open_1 && open_hist_q.open_2;
+  assign cut_start = active && !cut_q && open_hist_q.open_1 && !open_i;
+  assign in_cut = cut_q || cut_start;
+
+  // Rows in image order only: row 0 is the first presented after start_i, then every next row;
+  // in a cut pass row 0 whenever presented, the next row only once the stream is due again.
+  assign take = active && !start_i
+      && (((row_i == next_row) && (!in_cut || rows_due)) || (in_cut && (row_i == '0)));
+  assign first_row = take && (row_i == '0);
+  assign restart = start_i || first_row;
 
   // Flags are gathered into vectors and reduced, so synthesis builds trees, not OR chains.
   localparam int unsigned WEIGHT_SLOTS = (CTX_L2_WORDS + 1) * WEIGHTS_PER_WORD;  // words 0..16
@@ -172,6 +218,7 @@ module trl_ctx_check
   // ---------------------------------------------------------------- sequencer (triplicated)
   typedef struct packed {
     logic                active;
+    logic                cut;       // cut before its last row, the stream not yet due again
     logic [ROW_BITS-1:0] next_row;
   } seq_t;
 
@@ -183,10 +230,17 @@ module trl_ctx_check
     seq_d = seq_q;
     if (start_i) begin
       seq_d.active   = 1'b1;
+      seq_d.cut      = 1'b0;
       seq_d.next_row = '0;
-    end else if (take) begin
-      seq_d.active   = next_row != ROW_BITS'(CTX_ROWS - 1);
-      seq_d.next_row = seq_d.active ? next_row + ROW_BITS'(1) : '0;
+    end else begin
+      if (rewind) begin
+        seq_d.next_row = ROW_BITS'(1);
+      end
+      if (take) begin
+        seq_d.active   = row_i != ROW_BITS'(CTX_ROWS - 1);
+        seq_d.next_row = seq_d.active ? row_i + ROW_BITS'(1) : '0;
+      end
+      seq_d.cut = seq_d.active && in_cut && !rows_due;
     end
   end
 
@@ -195,18 +249,20 @@ module trl_ctx_check
   ) u_seq (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
-      .en_i      (start_i || take),
+      .en_i      (1'b1),
       .d_i       (seq_d),
       .q_o       (seq_q),
       .mismatch_o(mm_seq)
   );
 
   assign active   = seq_q.active;
+  assign cut_q    = seq_q.cut;
   assign next_row = seq_q.next_row;
 
   // ---------------------------------------------------------------- stage 1: row taken
   typedef struct packed {
     logic take;
+    logic first;  // row 0
     logic last;  // row 9
     logic uncorr;
     logic range_err;
@@ -219,6 +275,7 @@ module trl_ctx_check
 
   always_comb begin
     s1_d.take      = take;
+    s1_d.first     = first_row;
     s1_d.last      = take && (row_i == ROW_BITS'(CTX_ROWS - 1));
     s1_d.uncorr    = take && row_uncorr;
     s1_d.range_err = take && row_range_err;
@@ -241,10 +298,11 @@ module trl_ctx_check
   end
 
   // ---------------------------------------------------------------- stage 2: accumulate
-  // The CRC register and the partial sums are single copies: the state restarts at every start_i,
-  // and an upset in either changes the final CRC, so it can only fail a good image (CHECK_CRC),
-  // never pass a bad one (beyond the 2^-32 chance of any CRC). Pass/fail flags are triplicated.
+  // The CRC register, its row-0 copy and the partial sums are single copies: the state restarts at
+  // every pass, and an upset in any changes the final CRC, so it can only fail a good image
+  // (CHECK_CRC), never pass a bad one (beyond the 2^-32 chance of any CRC). Flags are triplicated.
   logic [DATA_BITS-1:0] crc_q;
+  logic [DATA_BITS-1:0] crc_row0_q;  // state after row 0, for a cut pass
   logic [DATA_BITS-1:0] crc_fed;
   logic [DATA_BITS-1:0] crc_d;
 
@@ -269,9 +327,15 @@ module trl_ctx_check
     end
   end
 
+  // A cut that finds row 0 taken and not in stage 1 goes back to the state after it; with row 0 in
+  // stage 1 the update itself gives that state.
+  assign rewind = cut_start && (next_row != '0) && !s1_q.first && !first_row;
+
   always_comb begin
-    if (start_i) begin
+    if (restart) begin
       crc_d = CRC_INIT;
+    end else if (rewind) begin
+      crc_d = crc_row0_q;
     end else if (s1_q.take) begin
       crc_d = crc_fed;
     end else begin
@@ -287,6 +351,13 @@ module trl_ctx_check
     end
   end
 
+  // Datapath: read only by a rewind, which needs row 0 taken since start_i, so no reset.
+  always_ff @(posedge clk_i) begin
+    if (s1_q.take && s1_q.first) begin
+      crc_row0_q <= crc_fed;
+    end
+  end
+
   // Sticky flags of the pass and the 'CRC final' marker.
   typedef struct packed {
     logic uncorr;
@@ -298,9 +369,34 @@ module trl_ctx_check
   pass_t pass_q;
   logic  mm_pass;
 
+  // Row 0's flags, for a rewind.
+  typedef struct packed {
+    logic uncorr;
+    logic range_err;
+  } row0_flags_t;
+
+  row0_flags_t row0_d;
+  row0_flags_t row0_q;
+  logic        mm_row0;
+
+  assign row0_d = '{uncorr: s1_q.uncorr, range_err: s1_q.range_err};
+
+  trl_tmr_reg #(
+      .WIDTH($bits(row0_flags_t))
+  ) u_row0 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (s1_q.take && s1_q.first),
+      .d_i       (row0_d),
+      .q_o       (row0_q),
+      .mismatch_o(mm_row0)
+  );
+
   always_comb begin
-    if (start_i) begin
+    if (restart) begin
       pass_d = '0;
+    end else if (rewind) begin
+      pass_d = '{uncorr: row0_q.uncorr, range_err: row0_q.range_err, final_row: 1'b0};
     end else begin
       pass_d.uncorr    = pass_q.uncorr || s1_q.uncorr;
       pass_d.range_err = pass_q.range_err || s1_q.range_err;
@@ -360,5 +456,5 @@ module trl_ctx_check
 
   assign done_o     = result_q.done;
   assign code_o     = result_q.code;
-  assign mismatch_o = mm_seq || mm_s1 || mm_pass || mm_result;
+  assign mismatch_o = mm_open || mm_seq || mm_s1 || mm_row0 || mm_pass || mm_result;
 endmodule

@@ -162,6 +162,7 @@ module trl_ctx_commit
       .rst_ni       (rst_ni),
       .rst_tmr_ni   (rst_tmr_ni),
       .start_i      (chk_start),
+      .open_i       (open_i),
       .row_i        (stage_row_i),
       .data_i       (stage_data_i),
       .uncorr_i     (stage_uncorr_i),

@@ -1,11 +1,13 @@
 // Formal harness of trl_ctx_check alone (build TRL_BUILD_FORMAL3): every input free each cycle, rows
-// in any order; the check is held to the plain reference of trl_formal_check_props.
+// in any order, open_i falling and rising at will; the check is held to the plain reference of
+// trl_formal_check_props.
 // CHECK_ROW: the CRC register is cut free, so one row update is proved for every register value.
 module trl_formal_check
   import trl_pkg::*;
 (
     input logic                                    clk_i,
     input logic                                    start_i,
+    input logic                                    open_i,
     input logic          [ROW_BITS-1:0]            row_i,
     input logic          [CTX_WORDS-1:0][DATA_BITS-1:0] data_i,
     input logic          [CTX_WORDS-1:0]           uncorr_i,
@@ -28,6 +30,7 @@ module trl_formal_check
       .rst_ni       (rst_n),
       .rst_tmr_ni   ({TMR_COPIES{rst_n}}),
       .start_i      (start_i),
+      .open_i       (open_i),
       .row_i        (row_i),
       .data_i       (data_i),
       .uncorr_i     (uncorr_i),
@@ -54,6 +57,7 @@ module trl_formal_check
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .start_i        (start_i),
+      .open_i         (open_i),
       .row_i          (row_i),
       .data_i         (data_i),
       .uncorr_i       (uncorr_i),
@@ -62,6 +66,8 @@ module trl_formal_check
       .done_i         (done),
       .code_i         (code),
       .crc_update_i   (u_dut.s1_q.take),
+      .crc_restart_i  (u_dut.restart),
+      .crc_rewind_i   (u_dut.rewind),
       .crc_q_i        (u_dut.crc_q),
       .crc_d_i        (u_dut.crc_d),
       .row_update_ok_o(row_update_ok),

@@ -8,6 +8,7 @@ module trl_ctx_check
     input  logic                                  rst_ni,
     input  tmr_rst_t                              rst_tmr_ni,
     input  logic                                  start_i,
+    input  logic                                  open_i,
     input  logic     [ ROW_BITS-1:0]              row_i,
     input  logic     [CTX_WORDS-1:0][DATA_BITS-1:0] data_i,
     input  logic     [CTX_WORDS-1:0]              uncorr_i,

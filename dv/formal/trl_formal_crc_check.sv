@@ -1,5 +1,6 @@
 // trl_ctx_check as one row update for ctx_check_crc: crc_o is the check's crc_d. The Yosys script
 // gives crc_i to the CRC register, forces take on and makes the row pipeline register transparent.
+// Open held and a row other than 0 presented: no restart or rewind reaches crc_d.
 module trl_formal_crc_check
   import trl_pkg::*;
 (
@@ -13,7 +14,8 @@ module trl_formal_crc_check
       .rst_ni       (1'b1),
       .rst_tmr_ni   ({TMR_COPIES{1'b1}}),
       .start_i      (1'b0),
-      .row_i        ('0),
+      .open_i       (1'b1),
+      .row_i        (ROW_BITS'(1)),
       .data_i       (row_i),
       .uncorr_i     ('0),
       .stage_crc_i  ('0),

@@ -351,11 +351,14 @@ bind trl_ctx_commit trl_ctx_commit_sva u_commit_sva (
 );
 
 bind trl_ctx_check trl_ctx_check_sva u_check_sva (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .start_i(start_i),
-    .take_i (take),
-    .row_i  (row_i),
-    .done_i (done_o),
-    .code_i (code_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (start_i),
+    .take_i    (take),
+    .cut_i     (in_cut),
+    .rows_due_i(rows_due),
+    .rewind_i  (rewind),
+    .row_i     (row_i),
+    .done_i    (done_o),
+    .code_i    (code_o)
 );

@@ -4,7 +4,9 @@
 
 // Commit check, bound to trl_ctx_check. The reference is written from the specification (Context
 // bank and image; Commit): rows 0..9 taken in order from start_i, a bitwise CRC-32 of the 576 row
-// bits LSB first, the range rules word by word, the lowest failing code.
+// bits LSB first, the range rules word by word, the lowest failing code. A pass cut by a fall of
+// open_i before its last row (Phase restart, cut work) keeps row 0, taken again whenever presented
+// until the stream is due (third open cycle), and takes rows 1..9 again from then.
 module trl_formal_check_props
   import trl_pkg::*;
 #(
@@ -15,6 +17,7 @@ module trl_formal_check_props
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 start_i,
+    input  logic                                 open_i,
     input  logic          [        ROW_BITS-1:0] row_i,
     input  logic          [CTX_WORDS-1:0][DATA_BITS-1:0] data_i,
     input  logic          [       CTX_WORDS-1:0] uncorr_i,
@@ -24,6 +27,8 @@ module trl_formal_check_props
     input  logic          [                 7:0] code_i,
     // white-box: the check's CRC register and its update (stage 2)
     input  logic                                 crc_update_i,    // s1_q.take
+    input  logic                                 crc_restart_i,   // crc_d = INIT
+    input  logic                                 crc_rewind_i,    // crc_d = the state after row 0
     input  logic          [       DATA_BITS-1:0] crc_q_i,
     input  logic          [       DATA_BITS-1:0] crc_d_i,
     output logic                                 row_update_ok_o, // update = bitwise CRC of the row
@@ -87,7 +92,22 @@ module trl_formal_check_props
   // ---------------------------------------------------------------- reference pass
   logic ref_active_q;
   logic [ROW_BITS-1:0] ref_next_q;
+  logic [1:0] ref_open_q;  // open_i 1 and 2 cycles ago
+  logic ref_cut_q;
+  logic ref_cut_start;
+  logic ref_in_cut;
+  logic ref_rows_due;
   logic ref_take;
+  logic ref_first;  // row 0 taken: the pass starts with it
+  logic ref_first_q;
+  logic ref_restart;
+  logic ref_rewind;
+  logic [DATA_BITS-1:0] ref_crc0_q;  // after row 0
+  logic ref_uncorr0_q;
+  logic ref_range0_q;
+  logic [DATA_BITS-1:0] crc0_seen_q;  // the check's CRC register update of row 0
+  logic restart_prev_q;
+  logic rewind_prev_q;
   logic ref_take_q;  // the row of ref_row_q was taken last cycle
   logic [CTX_WORDS-1:0][DATA_BITS-1:0] ref_row_q;
   logic [CTX_WORDS-1:0][DATA_BITS-1:0] data_prev_q;  // the row an update of this cycle was taken from
@@ -105,12 +125,24 @@ module trl_formal_check_props
   logic update_prev_q;
   logic [DATA_BITS-1:0] crc_prev_q;
 
-  assign ref_take = ref_active_q && !start_i && row_i == ref_next_q;
+  assign ref_rows_due = open_i && ref_open_q[0] && ref_open_q[1];
+  assign ref_cut_start = ref_active_q && !ref_cut_q && ref_open_q[0] && !open_i;
+  assign ref_in_cut = ref_cut_q || ref_cut_start;
+  assign ref_take = ref_active_q && !start_i &&
+      ((row_i == ref_next_q && (!ref_in_cut || ref_rows_due)) || (ref_in_cut && row_i == '0));
+  assign ref_first = ref_take && row_i == '0;
+  assign ref_restart = start_i || ref_first;
+  assign ref_rewind = ref_cut_start && ref_next_q != '0 && !ref_first_q && !ref_first;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ref_active_q <= 1'b0;
       ref_next_q <= '0;
+      ref_open_q <= '0;
+      ref_cut_q <= 1'b0;
+      ref_first_q <= 1'b0;
+      restart_prev_q <= 1'b0;
+      rewind_prev_q <= 1'b0;
       ref_take_q <= 1'b0;
       ref_crc_q <= '1;
       ref_uncorr_q <= 1'b0;
@@ -123,16 +155,23 @@ module trl_formal_check_props
       start_prev_q <= 1'b0;
       update_prev_q <= 1'b0;
     end else begin
-      update_prev_q <= crc_update_i && !start_i;
+      update_prev_q <= crc_update_i && !crc_restart_i && !crc_rewind_i;
+      restart_prev_q <= crc_restart_i;
+      rewind_prev_q <= crc_rewind_i;
       ref_take_q <= ref_take;
+      ref_first_q <= ref_first;
+      ref_open_q <= {ref_open_q[0], open_i};
       done_prev_q <= done_i;
       code_prev_q <= code_i;
       start_prev_q <= start_i;
       if (ref_take_q) ref_crc_q <= crc_row(ref_crc_q, ref_row_q);
-      ref_last_q <= {ref_last_q[PIPE-2:0], ref_take && ref_next_q == ROW_BITS'(CTX_ROWS - 1)};
+      if (ref_take_q && ref_first_q) ref_crc0_q <= crc_row(ref_crc_q, ref_row_q);
+      if (crc_update_i && ref_first_q && !crc_restart_i) crc0_seen_q <= crc_d_i;
+      ref_last_q <= {ref_last_q[PIPE-2:0], ref_take && row_i == ROW_BITS'(CTX_ROWS - 1)};
       if (start_i) begin
         ref_active_q <= 1'b1;
         ref_next_q <= '0;
+        ref_cut_q <= 1'b0;
         ref_crc_q <= '1;
         ref_uncorr_q <= 1'b0;
         ref_range_q <= 1'b0;
@@ -140,11 +179,24 @@ module trl_formal_check_props
         ref_done_q <= 1'b0;
         ref_code_q <= '0;
       end else begin
+        ref_cut_q <= ref_in_cut && !ref_rows_due && !(ref_take && row_i == ROW_BITS'(CTX_ROWS - 1));
+        if (ref_first) begin  // the pass (again) from row 0
+          ref_crc_q <= '1;
+          ref_uncorr_q <= uncorr_i != '0;
+          ref_range_q <= !row_in_range(0, data_i);
+          ref_uncorr0_q <= uncorr_i != '0;
+          ref_range0_q <= !row_in_range(0, data_i);
+        end else if (ref_rewind) begin  // cut: back to the pass after row 0
+          ref_next_q <= ROW_BITS'(1);
+          ref_crc_q <= ref_crc0_q;
+          ref_uncorr_q <= ref_uncorr0_q;
+          ref_range_q <= ref_range0_q;
+        end
         if (ref_take) begin
-          ref_next_q <= (ref_next_q == ROW_BITS'(CTX_ROWS - 1)) ? '0 : ref_next_q + ROW_BITS'(1);
-          ref_active_q <= ref_next_q != ROW_BITS'(CTX_ROWS - 1);
-          if (uncorr_i != '0) ref_uncorr_q <= 1'b1;
-          if (!row_in_range(32'(ref_next_q), data_i)) ref_range_q <= 1'b1;
+          ref_next_q <= (row_i == ROW_BITS'(CTX_ROWS - 1)) ? '0 : row_i + ROW_BITS'(1);
+          ref_active_q <= row_i != ROW_BITS'(CTX_ROWS - 1);
+          if (!ref_first && uncorr_i != '0) ref_uncorr_q <= 1'b1;
+          if (!ref_first && !row_in_range(32'(row_i), data_i)) ref_range_q <= 1'b1;
         end
         if (ref_last_q[PIPE-2]) begin  // the whole image is in the CRC register now
           ref_done_q <= 1'b1;
@@ -169,9 +221,12 @@ module trl_formal_check_props
     else ref_code = ERR_NONE;
   end
 
-  assign row_update_ok_o = !(crc_update_i && !start_i) || crc_d_i == crc_row(crc_q_i, data_prev_q);
-  assign update_ok_o = crc_update_i == ref_take_q;
-  assign crc_hold_ok_o = start_prev_q ? crc_q_i == '1 : (update_prev_q || crc_q_i == crc_prev_q);
+  assign row_update_ok_o = !(crc_update_i && !crc_restart_i && !crc_rewind_i) ||
+      crc_d_i == crc_row(crc_q_i, data_prev_q);
+  assign update_ok_o = crc_update_i == ref_take_q && crc_restart_i == ref_restart &&
+      crc_rewind_i == ref_rewind;
+  assign crc_hold_ok_o = restart_prev_q ? crc_q_i == '1 :
+      rewind_prev_q ? crc_q_i == crc0_seen_q : (update_prev_q || crc_q_i == crc_prev_q);
   assign result_ok_o = done_i == ref_done_q && (!done_i || code_i == ref_code_q);
   // start clears done next cycle; a result holds until the next start; no code without done
   assign contract_ok_o = (!start_prev_q || !done_i) &&
@@ -183,7 +238,8 @@ module trl_formal_check_props
   else $error("check CRC row update %h, bitwise reference %h", crc_d_i, crc_row(crc_q_i, data_prev_q));
   a_check_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_ok_o)
-  else $error("check CRC updated %0d, reference took row %0d", crc_update_i, ref_take_q);
+  else $error("check CRC updated %0d restart %0d rewind %0d, reference %0d %0d %0d", crc_update_i,
+              crc_restart_i, crc_rewind_i, ref_take_q, ref_restart, ref_rewind);
   a_check_crc_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) crc_hold_ok_o)
   else $error("check CRC register changed without a row update or start");

@@ -185,7 +185,13 @@ Weaknesses found:
 - Phase jumps and restarts: a check pass cut on its last row's cycle gives its result at step 1
   of the new lock from the cut pass (all its rows were read before the forced value), not from a
   pass run again as the cut-work table words it; the specification's rows (0, 2)..(1, 1) of
-  that pass are not checked against trl_ctx's first rows after a relock. A transient on trl_fc's
+  that pass are not checked against trl_ctx's first rows after a relock. A pass cut before its
+  last row takes rows 1..9 again at (0, 3)..(1, 1) and keeps row 0 as last presented before
+  (0, 3): the stream shows free rows on (0, 1) and (0, 2) (as for the cut clear above), so row 0
+  is read on the locking cycle only when that free row is 0. An upset that makes row 0
+  uncorrectable in the last unlocked cycles (up to 9, or since the forced value in a shorter
+  span) gives ARMED at step 1 and ABORT_UNCORR at step 2, not CHECK_UNCORR at step 1 (not run in
+  the suite). A transient on trl_fc's
   voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
