@@ -105,7 +105,7 @@ ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU.
    commit_free, commit_free_copy | SWAP only from ARMED, ARMED only after CHECKING passed; also with one state copy free | abc pdr, unbounded | PASS, 12 s, 21 s
    commit_check | the same with the real trl_ctx_check in the loop: ARMED only on its done with code 0, CRC_WRITTEN and no uncorrectable staging word in the pass; its CRC register cut free (the rules read the code, not the CRC value) | abc scorr; pdr, unbounded | PASS, 72 s
    commit_cover_free | SWAP reachable | cover, bitwuzla | PASS, 14 s
-   ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC; a pass cut by a fall of open before its last row keeps row 0, takes it again when presented and rows 1..9 from the third open cycle) | abc pdr, unbounded | PASS, 109 s (``make formal FORMAL_JOBS=1 FORMAL_PROOFS=...``, shared machine, load about 26)
+   ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC; a pass cut by a fall of open before its last row keeps row 0, takes it again when presented and rows 1..9 from the third open cycle) | abc pdr, unbounded | PASS, 40 s (``make formal FORMAL_JOBS=1``, shared machine, load about 26; the whole list 15 of 15, 3,318 s wall)
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
    ctx_check_crc | the same update (crc_d, take on, start 0, open held and row 1 presented so that no restart or rewind applies, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 19 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
