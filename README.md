@@ -189,9 +189,9 @@ Weaknesses found:
   last row takes rows 1..9 again at (0, 3)..(1, 1) and keeps row 0 as last presented before
   (0, 3): the stream shows free rows on (0, 1) and (0, 2) (as for the cut clear above), so row 0
   is read on the locking cycle only when that free row is 0. An upset that makes row 0
-  uncorrectable in the last unlocked cycles (up to 9, or since the forced value in a shorter
-  span) gives ARMED at step 1 and ABORT_UNCORR at step 2, not CHECK_UNCORR at step 1 (not run in
-  the suite). A transient on trl_fc's
+  uncorrectable in the last unlocked cycles (up to 9, or since its read before the forced value
+  when no row 0 is presented in the span) gives ARMED at step 1 and ABORT_UNCORR at step 2, not
+  CHECK_UNCORR at step 1 (not run). A transient on trl_fc's
   voted lock net drops the lock with no phase trip counted, and one on the relock select restarts
   with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
   cycles, over the unlocked span (one flip per bank and row in each span).
