@@ -360,10 +360,10 @@ a code of the table.
      - A check pass cut on its last row: "counting only steps made" puts the result at step 0
        of the new lock, before the redone pass reads row 9; the cut-work table says step 1.
      - serious (text)
-     - The commit row of the cut-work table defers to the check-pass row (result at step 1);
-       the commit FSM restarts its step count when the lock drops in CHECKING right after a
-       step edge (the result then comes at step 1, from the cut pass, all of whose rows were
-       read before the forced value; the pass itself is not run again).
+     - The commit row of the cut-work table defers to the check-pass rows: a pass cut before
+       its last row runs again in crossing 0; one cut on the cycle of its last row is complete
+       (every row read) and gives its result at step 1 (the commit FSM restarts its step count
+       when the lock drops in CHECKING right after a step edge).
      - ``small/relock_check``, ``large/relock_check`` (cuts on rows 9, 8, 5, 0; images failing
        on row 9 only); ``large/restart_ctx`` seed 101
    * - J5
@@ -377,8 +377,15 @@ a code of the table.
      - A context write committed before a forced value whose step is cut: applied at step 0 of
        the new lock or dropped is not stated; a write in crossing 0 could meet it at step 0.
      - minor
-     - None yet; tests place no context write within a crossing of a forced value. Listed in
-       the README.
+     - A CTX_CMD request is refused (CMD_REFUSED) while a committed command waits for a step
+       other than this cycle's: one committed before the forced value, or pending then and
+       committed on the next cycle, is held to step 0 of the new lock and no request in
+       crossing 0 can overwrite it (Phase restart); nor can one on a forced value that falls
+       on the step's cycle (k+1, 0), which the table does not name. In locked running a
+       command waits only on its step's cycle, so no other acceptance changes. trl_ctx_commit's bound checker: a
+       committed command is never overwritten before its step, the command applied at a step
+       is the one committed last. A STAGE_WIN write is refused (STAGE_CLOSED) under the same
+       rule while a committed staging write waits for its step (trl_ctx_acc).
      - not run
    * - J7
      - The scrub while unlocked (phase 0) is not stated: one row only would be visited.

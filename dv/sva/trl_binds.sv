@@ -210,14 +210,15 @@ bind trl_ctx trl_ctx_sva u_ctx_sva (
     .l2_word_i        (stream.l2_word),
     .l2_param_i       (stream.l2_param),
     .dec_data_i       (dec_data_q),
-    .copy_wr_i        (copy_wr_q),
+    .copy_wr_i        (copy_wr),
     .clear_wr_i       (clear_wr),
     .clr_wr_en_i      (clr_wr_en),
     .clr_job_bank_i   (clr_job_bank),
     .target_valid_i   (commit_target.valid),
     .target_i         (commit_target.target),
     .swr_en_i         (swr_en),
-    .wb_grant_i       (wb_grant)
+    .wb_grant_i       (wb_grant),
+    .uncorr_copies_i  (u_dec_uncorr.copy_q)
 );
 
 bind trl_regarray trl_regarray_sva #(
@@ -344,7 +345,12 @@ bind trl_ctx_commit trl_ctx_commit_sva u_commit_sva (
     .target_en_i     (target_en_o),
     .target_valid_d_i(target_valid_d_o),
     .cmd_commit_i    (cmd_commit_i),
+    .cmd_commit_op_i (wr_data_i[trl_pkg::CTX_OP_BITS-1:0]),
+    .cmd_commit_arg_i(wr_data_i[trl_pkg::CTX_ARG_LSB+:trl_pkg::CTX_ARG_BITS]),
     .cmd_pending_i   (cmd_q.valid),
+    .cmd_op_i        (cmd_q.op),
+    .cmd_arg_i       (cmd_q.arg),
+    .cmd_ok_i        (cmd_ok_o),
     .chk_start_i     (chk_start),
     .clr_start_i     (clr_start),
     .clear_free_i    (clear_free_i)

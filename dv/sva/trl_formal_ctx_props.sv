@@ -31,6 +31,7 @@ module trl_formal_check_props
     input  logic                                 crc_rewind_i,    // crc_d = the state after row 0
     input  logic          [       DATA_BITS-1:0] crc_q_i,
     input  logic          [       DATA_BITS-1:0] crc_d_i,
+    output logic          [       DATA_BITS-1:0] crc_step_o,      // bitwise CRC of crc_q_i with the row
     output logic                                 row_update_ok_o, // update = bitwise CRC of the row
     output logic                                 update_ok_o,     // update exactly after a reference take
     output logic                                 crc_hold_ok_o,   // INIT after start, else changed only by updates
@@ -108,10 +109,10 @@ module trl_formal_check_props
   logic [DATA_BITS-1:0] crc0_seen_q;  // the check's CRC register update of row 0
   logic restart_prev_q;
   logic rewind_prev_q;
-  logic ref_take_q;  // the row of ref_row_q was taken last cycle
-  logic [CTX_WORDS-1:0][DATA_BITS-1:0] ref_row_q;
+  logic ref_take_q;  // the row of data_prev_q was taken last cycle
   logic [CTX_WORDS-1:0][DATA_BITS-1:0] data_prev_q;  // the row an update of this cycle was taken from
   logic [DATA_BITS-1:0] ref_crc_q;
+  logic [DATA_BITS-1:0] ref_crc_next;  // after the row of data_prev_q
   logic ref_uncorr_q;
   logic ref_range_q;
   logic [PIPE-1:0] ref_last_q;  // row 9 taken 1..PIPE cycles ago
@@ -164,8 +165,8 @@ module trl_formal_check_props
       done_prev_q <= done_i;
       code_prev_q <= code_i;
       start_prev_q <= start_i;
-      if (ref_take_q) ref_crc_q <= crc_row(ref_crc_q, ref_row_q);
-      if (ref_take_q && ref_first_q) ref_crc0_q <= crc_row(ref_crc_q, ref_row_q);
+      if (ref_take_q) ref_crc_q <= ref_crc_next;
+      if (ref_take_q && ref_first_q) ref_crc0_q <= ref_crc_next;
       if (crc_update_i && ref_first_q && !crc_restart_i) crc0_seen_q <= crc_d_i;
       ref_last_q <= {ref_last_q[PIPE-2:0], ref_take && row_i == ROW_BITS'(CTX_ROWS - 1)};
       if (start_i) begin
@@ -206,9 +207,7 @@ module trl_formal_check_props
     end
   end
 
-  // Datapath capture, qualified by ref_take_q.
   always_ff @(posedge clk_i) begin
-    if (ref_take) ref_row_q <= data_i;
     crc_prev_q <= crc_q_i;
     data_prev_q <= data_i;
   end
@@ -221,8 +220,10 @@ module trl_formal_check_props
     else ref_code = ERR_NONE;
   end
 
+  assign ref_crc_next = crc_row(ref_crc_q, data_prev_q);
+  assign crc_step_o = crc_row(crc_q_i, data_prev_q);
   assign row_update_ok_o = !(crc_update_i && !crc_restart_i && !crc_rewind_i) ||
-      crc_d_i == crc_row(crc_q_i, data_prev_q);
+      crc_d_i == crc_step_o;
   assign update_ok_o = crc_update_i == ref_take_q && crc_restart_i == ref_restart &&
       crc_rewind_i == ref_rewind;
   assign crc_hold_ok_o = restart_prev_q ? crc_q_i == '1 :
@@ -235,7 +236,7 @@ module trl_formal_check_props
 `ifndef FORMAL
   a_check_row_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_update_ok_o)
-  else $error("check CRC row update %h, bitwise reference %h", crc_d_i, crc_row(crc_q_i, data_prev_q));
+  else $error("check CRC row update %h, bitwise reference %h", crc_d_i, crc_step_o);
   a_check_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_ok_o)
   else $error("check CRC updated %0d restart %0d rewind %0d, reference %0d %0d %0d", crc_update_i,
