@@ -94,7 +94,7 @@ ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU. On 1603ac0 (ctx
 ctx_check_ref added; their times in the table are from this run), ``make formal`` at two jobs, load
 about 24, beside a bench build: 17 of 17 PASS in 514 s wall, the tasks' times adding to 1,017 s,
 of which ctx_check_step 53 s and ctx_check_ref 30 s (so about 85 s more at one job, as in CI).
-With the cut check pass merged (the check's rewind to the state after row 0 in ctx_check and
+On 2ab041c (the cut check pass merged: the check's rewind to the state after row 0 in ctx_check and
 ctx_check_ref), ``make formal FORMAL_JOBS=2`` on the shared machine (load about 30, beside a bench
 build): 17 of 17 PASS, 1,282 s wall, the tasks' times adding to 2,547 s; commit_check 531 s,
 pack_build 813 s, pack_rank_lemma 392 s, pack_lane 164 s, ctx_view 90 s; the ctx_check,

@@ -91,7 +91,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 |---|---|---|
 | tests | this landing (7e56c0c, clean clone): lint and elab clean on both builds, `model-test` 393 of 393, unit benches 15 of 15, the top-level list not finished at the landing (its first 12 runs, the longest, passed); earlier, c8ba35b, **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
 | coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
-| formal | 17 of 17 PASS, 1,282 s at two jobs on the loaded machine (load about 30; 514 s on 1603ac0 before the cut check pass; 15 of 15 in 667 s in CI on 7e56c0c); the two long proofs PASS, 72 s and 220 s | `make formal`, the merge of the cut check pass (check-merge); `make formal-ctx-long`, RTL of 225003e |
+| formal | 17 of 17 PASS, 1,282 s at two jobs on the loaded machine (load about 30; 514 s on 1603ac0 before the cut check pass; 15 of 15 in 667 s in CI on 7e56c0c); the two long proofs PASS, 72 s and 220 s | `make formal`, 2ab041c; `make formal-ctx-long`, RTL of 225003e |
 | mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived; three drawn lines not rows (Known issues) | `make mutants`, 5bacac8 (4 jobs) |
 | CI time | this landing (7e56c0c): checks and bench builds 1,171 s beside one place-and-route run, the rest not finished at the landing; earlier, c8ba35b: 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
