@@ -94,6 +94,11 @@ ctx_check_crc's place): 15 of 15 PASS, 422 s wall, 519 s of CPU. On 1603ac0 (ctx
 ctx_check_ref added; their times in the table are from this run), ``make formal`` at two jobs, load
 about 24, beside a bench build: 17 of 17 PASS in 514 s wall, the tasks' times adding to 1,017 s,
 of which ctx_check_step 53 s and ctx_check_ref 30 s (so about 85 s more at one job, as in CI).
+On 2ab041c (the cut check pass merged: the check's rewind to the state after row 0 in ctx_check and
+ctx_check_ref), ``make formal FORMAL_JOBS=2`` on the shared machine (load about 30, beside a bench
+build): 17 of 17 PASS, 1,282 s wall, the tasks' times adding to 2,547 s; commit_check 531 s,
+pack_build 813 s, pack_rank_lemma 392 s, pack_lane 164 s, ctx_view 90 s; the ctx_check,
+ctx_check_crc, ctx_check_step and ctx_check_ref rows give this run's times.
 
 .. csv-table::
    :header-rows: 1
@@ -108,11 +113,11 @@ of which ctx_check_step 53 s and ctx_check_ref 30 s (so about 85 s more at one j
    commit_free, commit_free_copy | SWAP only from ARMED, ARMED only after CHECKING passed; also with one state copy free | abc pdr, unbounded | PASS, 12 s, 21 s
    commit_check | the same with the real trl_ctx_check in the loop: ARMED only on its done with code 0, CRC_WRITTEN and no uncorrectable staging word in the pass; its CRC register cut free (the rules read the code, not the CRC value) | abc scorr; pdr, unbounded | PASS, 72 s
    commit_cover_free | SWAP reachable | cover, bitwuzla | PASS, 14 s
-   ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC) | abc pdr, unbounded | PASS, 10 s
+   ctx_check | the real check against a plain reference (rows 0..9 in order, uncorrectable, range rules word by word, CRC-32 against STAGE_CRC; a pass cut by a fall of open before its last row keeps row 0, takes it again when presented and rows 1..9 from the third open cycle) | abc pdr, unbounded | PASS, 54 s
    ctx_check_row | the check's CRC row update equals a bitwise CRC-32 on every unit vector | bmc, depth 6 (every update, the register and row free) | PASS, 23 s
-   ctx_check_crc | the same update (crc_d, take on, start 0, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 19 s
-   ctx_check_step | the value the CRC register loads on a row update (``crc_fed``) is the bitwise CRC-32 of the register and the row taken the cycle before, for every value, one cycle after any state (so on every cycle from cycle 1) | ABC: two frames unrolled from a free state (``frames -F 2``, ``comb``), the second frame's assertion collapsed to global BDDs (constant 0), then pdr; unbounded | PASS, 53 s
-   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32: done and code as the reference (result_ok), and the check's CRC register equal to the reference's on every cycle after reset (crc_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below) | abc scorr; pdr, unbounded | PASS, 30 s
+   ctx_check_crc | the same update (crc_d, take on, start 0, open held and row 1 presented so that no restart or rewind applies, the row's partial-sum register transparent) equals a bitwise CRC-32 of the row for every register and row value | Yosys ``miter -equiv``; ABC random simulation, then ``collapse`` (global BDDs) and ``iprove`` on the miter, exact | PASS, 45 s
+   ctx_check_step | the value the CRC register loads on a row update (``crc_fed``) is the bitwise CRC-32 of the register and the row taken the cycle before, for every value, one cycle after any state (so on every cycle from cycle 1) | ABC: two frames unrolled from a free state (``frames -F 2``, ``comb``), the second frame's assertion collapsed to global BDDs (constant 0), then pdr; unbounded | PASS, 54 s
+   ctx_check_ref | the real check, no cut, against the plain reference with its own bitwise CRC-32, cut passes included: done and code as the reference (result_ok), the check's CRC register equal to the reference's on every cycle after reset (crc_match_ok), and its row-0 copy equal to the reference's state after row 0 whenever a rewind can load it (crc0_match_ok); the load value on a row update is ctx_check_step's, update_ok, crc_hold_ok, contract_ok and the register-compared result are ctx_check's lemmas (below); the reference's next CRC value cut free | abc scorr; pdr, unbounded | PASS, 34 s
    ctx_view | a view of module m shows staging only with its select and the target naming m | abc pdr, unbounded | PASS, 35 s
    commit_progress_free | every applied command takes effect at its step | abc pdr, unbounded | PASS, 24 s
    commit_progress_seq_free | SWAP at step j: COPY j + 3, RETURN j + 5, IDLE from j + 9 | abc pdr, unbounded | PASS, 6 s
@@ -128,7 +133,10 @@ the polynomial 0xEDB88321 in trl_ctx_check fails ctx_check_crc (the miter output
 ABC's random simulation, 9 s). The same polynomial leaves ctx_check_step UNKNOWN after 227 s (the
 second frame's assertion is no constant: its BDDs pass the node limit, so no proof; ``sat`` on that
 cone finds a failing assignment in 0.02 s), which fails ``make formal``; ctx_check_ref passes it,
-as its load value is ctx_check_step's.
+as its load value is ctx_check_step's. For the cut pass: no rewind to the state after row 0, or rows
+1..9 taken from the first open cycle, each fail ctx_check (update_ok, steps 6 and 7, 21 s and
+35 s); the row-0 copy loaded from the CRC register instead of the load value fails ctx_check_ref
+(crc0_match_ok, step 6, 65 s).
 
 SWAP after a passing check: commit_check proves it with the real check, whose code
 ctx_check ties to the plain reference (rows 0..9 in order, UNCORR, CRC against STAGE_CRC on the
@@ -149,12 +157,18 @@ ctx_check_ref closes the check end to end, against the reference's own bitwise C
    fact | proved by | used by
    on a row update the CRC register loads the bitwise CRC-32 of the register and the row taken the cycle before | ctx_check_step (every value, one cycle after any state) | ctx_check_ref: the load value on a row update is the reference's next value, equal to the check's own while crc_match_ok holds, free otherwise
    the check's CRC register equals the reference's on every cycle after reset (crc_match_ok) | ctx_check_ref (asserted) | ctx_check_ref: the substitution above, cycle by cycle
+   the check's row-0 copy equals the reference's state after row 0 while a rewind can load it (crc0_match_ok: pass open, row 0 taken and its update landed) | ctx_check_ref (asserted) | ctx_check_ref: crc_match_ok across a rewind
    update_ok, crc_hold_ok, contract_ok, result_ok against the check's register | ctx_check (load value free, so for every load value) | ctx_check_ref (assumed)
    done and code as the reference with its own CRC (result_ok) | ctx_check_ref | the chain above
 
 The substitution is sound by induction on the cycle: up to the first cycle where crc_match_ok fails,
 every trace of the real check is one of the harness, and the proof shows there is no such cycle.
-Off a row update the load value is free. ``abc scorr`` then merges the two CRC registers.
+Off a row update the load value is free. A restart or rewind loads INIT or the row-0 copy, not the
+load value; the row-0 copy itself is loaded from the load value on row 0's update, so it is the
+reference's state after row 0 by the same substitution (crc0_match_ok). The reference's next value
+is cut free in the script (one free value per cycle into the reference's register, its row-0 state
+and the check's load value): that adds behaviours only, so the proof covers the bitwise CRC-32. With
+the bitwise function in the cone, scorr; pdr was still open when stopped after 9 minutes (the rewind in, the harness otherwise as now).
 
 commit_check_full stays open as one run, but its statement is commit_check's: a cut net is a free
 input, so the cut model contains every behaviour of the real check's CRC register, and the

@@ -1058,10 +1058,13 @@ ctx_check_step              the CRC register's load value on a row    prove, ABC
                             update is the bitwise CRC-32 of the       BDDs, 2 frames
                             register and the row, every value, one    from a free
                             cycle after any state                     state
-ctx_check_ref               the check, no cut, against the            prove, abc       --     PASS, 30 s
-                            reference's own bitwise CRC: result and   scorr; pdr
-                            the two CRC registers equal; load value
-                            on a row update from ctx_check_step,
+ctx_check_ref               the check, no cut, against the            prove, abc       --     PASS, 34 s
+                            reference's own bitwise CRC, cut passes   scorr; pdr
+                            included: result, the two CRC registers
+                            equal and the two row-0 states while a
+                            rewind can load them; load value on a
+                            row update from ctx_check_step, the
+                            reference's next value cut free,
                             ctx_check's rules assumed
 ==========================  ========================================  ===============  =====  ==============
 
@@ -1110,6 +1113,8 @@ CRC polynomial 0xEDB88321 (trl_ctx_check)            ctx_check_row              
 the same                                             ctx_check_step              UNKNOWN, 227 s
 weight -32 not flagged (trl_ctx_check)               ctx_check                   FAIL, 19 s
 rows taken in any order (trl_ctx_check)              ctx_check                   FAIL, 17 s
+row-0 copy loaded from the register, not the         ctx_check_ref               FAIL, 65 s
+load value (trl_ctx_check)
 layer-2 view not gated by the target (trl_ctx)       ctx_view                    FAIL, 85 s
 STAGE sets the target valid (trl_ctx_commit)         ctx_view                    FAIL, 77 s
 the same                                             commit_progress_free        FAIL, 7 s

@@ -3,7 +3,9 @@
 # check: trl_ctx_check alone against the plain reference, rows in any order, every input free.
 # check_step: the value the CRC register loads on a row update is the bitwise update, one cycle after
 # any state (ABC: two frames from a free state, global BDDs). check_ref: the check against the
-# reference with its own bitwise CRC; the load value on a row update taken from check_step.
+# reference with its own bitwise CRC; the load value on a row update taken from check_step, and the
+# reference's next CRC value cut free (the same free value feeds both registers, so the proof holds
+# for the bitwise one).
 # view: trl_ctx with the banks' read data, the check result and the register bus free; views,
 # select and target ownership, stream row.
 [tasks]
@@ -53,6 +55,7 @@ check: cutpoint w:u_dut.crc_fed
 check_step: cutpoint w:u_dut.crc_q
 check_ref: cutpoint w:u_dut.crc_fed
 check_ref: connect -nomap -set u_dut.crc_fed crc_fed_model
+check_ref: cutpoint w:u_props.ref_crc_next
 
 [files]
 trl_ctx.f

@@ -1,15 +1,18 @@
 // Formal harness of trl_ctx_check alone (build TRL_BUILD_FORMAL3): every input free each cycle, rows
-// in any order; the check is held to the plain reference of trl_formal_check_props.
+// in any order, open_i falling and rising at will; the check is held to the plain reference of
+// trl_formal_check_props.
 // CHECK_ROW: the CRC register is cut free, so one row update is proved for every register value.
 // CHECK_STEP: the value the CRC register loads on a row update is the bitwise update, one cycle
 // after any state.
 // REF_CRC: the reference with its own bitwise CRC; the CRC register's load value on a row update
-// is the bitwise update (check_step), else free.
+// is the bitwise update (check_step), else free. The script cuts the reference's next value free:
+// one free value feeds both registers, which covers the bitwise one.
 module trl_formal_check
   import trl_pkg::*;
 (
     input logic                                    clk_i,
     input logic                                    start_i,
+    input logic                                    open_i,
     input logic          [ROW_BITS-1:0]            row_i,
     input logic          [CTX_WORDS-1:0][DATA_BITS-1:0] data_i,
     input logic          [CTX_WORDS-1:0]           uncorr_i,
@@ -36,6 +39,7 @@ module trl_formal_check
       .rst_ni       (rst_n),
       .rst_tmr_ni   ({TMR_COPIES{rst_n}}),
       .start_i      (start_i),
+      .open_i       (open_i),
       .row_i        (row_i),
       .data_i       (data_i),
       .uncorr_i     (uncorr_i),
@@ -63,6 +67,7 @@ module trl_formal_check
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .start_i        (start_i),
+      .open_i         (open_i),
       .row_i          (row_i),
       .data_i         (data_i),
       .uncorr_i       (uncorr_i),
@@ -71,6 +76,8 @@ module trl_formal_check
       .done_i         (done),
       .code_i         (code),
       .crc_update_i   (u_dut.s1_q.take),
+      .crc_restart_i  (u_dut.restart),
+      .crc_rewind_i   (u_dut.rewind),
       .crc_q_i        (u_dut.crc_q),
       .crc_d_i        (u_dut.crc_d),
       .crc_step_o     (crc_step),
@@ -100,6 +107,7 @@ module trl_formal_check
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .start_i        (start_i),
+      .open_i         (open_i),
       .row_i          (row_i),
       .data_i         (data_i),
       .uncorr_i       (uncorr_i),
@@ -108,6 +116,8 @@ module trl_formal_check
       .done_i         (done),
       .code_i         (code),
       .crc_update_i   (u_dut.s1_q.take),
+      .crc_restart_i  (u_dut.restart),
+      .crc_rewind_i   (u_dut.rewind),
       .crc_q_i        (u_dut.crc_q),
       .crc_d_i        (u_dut.crc_d),
       .crc_step_o     (),
@@ -134,11 +144,17 @@ module trl_formal_check
 `ifdef REF_CRC
   // On a row update the check loads crc_row(crc_q, row) (fed_ok, check_step) and crc_q equals the
   // reference's register (crc_match_ok, asserted below), so it loads the reference's next value:
-  // the substitution holds on every trace up to the first failure of crc_match_ok.
+  // the substitution holds on every trace up to the first failure of crc_match_ok. The row-0 copy
+  // a rewind loads is taken from the same feed, so it is the reference's state after row 0 while
+  // a rewind can read it (crc0_match_ok). A restart or rewind loads INIT or that copy, not crc_fed.
   (* keep *) logic [DATA_BITS-1:0] crc_fed_model;  // the script drives u_dut.crc_fed from it
   assign crc_fed_model = (rst_n && u_dut.s1_q.take && !start_i) ? u_props.ref_crc_next : fed_free_i;
   logic crc_match_ok;
+  logic crc0_match_ok;
   assign crc_match_ok = u_dut.crc_q == u_props.ref_crc_q;
+  // row 0 taken this pass and its update landed: the cycles on which ref_rewind can be set
+  assign crc0_match_ok = !(u_props.ref_active_q && u_props.ref_next_q != '0 &&
+      !u_props.ref_first_q) || u_dut.crc_row0_q == u_props.ref_crc0_q;
 `endif
 
 `ifdef CHECK_ROW
@@ -171,6 +187,7 @@ module trl_formal_check
       // update_ok, crc_hold_ok and contract_ok read no CRC value: u_props_cut's, assumed above
       assert (result_ok);
       assert (crc_match_ok);
+      assert (crc0_match_ok);
 `else
       assert (update_ok);
       assert (crc_hold_ok);

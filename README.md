@@ -93,7 +93,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 |---|---|---|
 | tests | this landing (7e56c0c, clean clone): lint and elab clean on both builds, `model-test` 393 of 393, unit benches 15 of 15, the top-level list not finished at the landing (its first 12 runs, the longest, passed); earlier, c8ba35b, **passed**: top level 202 of 202 runs, every frame against the model (5,376 s of simulator CPU); `model-test` 364 of 364; unit benches 15 of 15; lint and elab clean on both builds; `make test-long` (large build through the I2C pins) 3 of 3 (4,813 s of simulator CPU) | `make ci`, c8ba35b; `make test-long`, RTL of c8ba35b |
 | coverage | lines 708/733, 96.6 %; branches 531/548, 96.9 %; every unit 90 % or more; cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, c8ba35b |
-| formal | 17 of 17 PASS, 514 s at two jobs on the loaded machine (15 of 15 in 667 s in CI on 7e56c0c; ctx_check_step and ctx_check_ref add about 85 s at one job); the two long proofs PASS, 72 s and 220 s | `make formal`, 1603ac0; `make formal-ctx-long`, RTL of 225003e |
+| formal | 17 of 17 PASS, 1,282 s at two jobs on the loaded machine (load about 30; 514 s on 1603ac0 before the cut check pass; 15 of 15 in 667 s in CI on 7e56c0c); the two long proofs PASS, 72 s and 220 s | `make formal`, 2ab041c; `make formal-ctx-long`, RTL of 225003e |
 | mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived; three drawn lines not rows (Known issues) | `make mutants`, 5bacac8 (4 jobs) |
 | CI time | this landing (7e56c0c): checks and bench builds 1,171 s beside one place-and-route run, the rest not finished at the landing; earlier, c8ba35b: 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
@@ -150,8 +150,9 @@ Not yet built or not yet run:
 - Phase restart: not run on the check pass's last row, with upsets in the unlocked cycles (the
   model does not follow scrub write-backs there cycle by cycle), or on a COPY with the copy checks
   on (they pause for a COPY cut by a restart).
-- Formal: ctx_check_ref now closes (the check, no cut, against the reference's own bitwise
-  CRC-32, with ctx_check_step's lemma on the register's load value). commit_check closes with the
+- Formal: ctx_check_ref closes (the check, no cut, against the reference's own bitwise CRC-32,
+  cut passes included, with ctx_check_step's lemma on the register's load value; the reference's
+  next CRC value is cut free, one value into both registers). commit_check closes with the
   check's CRC register cut free; the uncut form is still open as one run (16 minutes), and its
   statement is commit_check's, since a cut only adds behaviours and the commit rules read the
   check's code, not the CRC value. ctx_check_row_pairs is undecided (bounded; ctx_check_crc and
@@ -167,16 +168,7 @@ Not yet built or not yet run:
   tests (`ctx_clear_phase`, `ctx_clear_offset`, `ctx_abort_armed`); a walk on every phase passed
   seeds 1..10 on a scratch copy and is not in the list.
 
-Failing tests (`dv/tests/known_fail.txt`):
-- `relock_redo`: a check pass cut on rows 3..8 (forced on (k+1, 5)..(k+2, 0)) is not run again
-  over its rows in crossing 0 (Interface specification, Phase restart, cut work): a staging word
-  of row 5 changed on (0, 0) of the new lock is not read, so the commit is ARMED in crossing 3
-  where the table gives CHECK_CRC. Cuts on rows 0..2 and on the last row's cycle are right (small
-  seed 1 with `+REDO_ROW=r`, each row; seeds 1 and 2 of the list fail on their row-8 cut).
-- `relock_check_flip`: the same fault seen through a staging word: a check pass cut on rows 1..8,
-  then a two-bit flip while unlocked into a row it had read; the pass is not run again, so the
-  commit is ARMED at step 1 and aborts at step 2 (ABORT_UNCORR) where the table and the model give
-  LOADING with CHECK_UNCORR at step 1 (small seeds 1 and 2, every case).
+Failing tests (`dv/tests/known_fail.txt`): none.
 
 Missed or unmeasured targets:
 - CI time on 2 cores: not measured; at least 77 minutes from the CPU time (9,241 s), inside the
@@ -198,13 +190,16 @@ Weaknesses found:
   specification names): a two-bit flip put into that row while unlocked is overwritten, not
   counted (not run). A 4-of-6 vote of counter and shadow, which
   would correct a two-copy upset without a restart, is not built.
-- Phase jumps and restarts: a check pass cut on rows 3..8 does not read a staging word changed in
-  crossing 0 of the new lock before its row's presentation there, so its result is not that of
-  the pass run again (`relock_redo`, failing tests above); one cut on its last row's cycle is
-  complete, as specified. A transient on trl_fc's voted lock net drops the lock with no phase
-  trip counted, and one on the relock select restarts
-  with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not in
-  cycles, over the unlocked span (one flip per bank and row in each span).
+- Phase jumps and restarts: a check pass cut on its last row's cycle is complete, as specified.
+  One cut before its last row takes rows 1..9 again at (0, 3)..(1, 1) and row 0 as last
+  presented before (0, 3), as specified: the stream shows free rows on (0, 1) and (0, 2) (as for
+  the cut clear above), so row 0 is read on the locking cycle only when that free row is 0. An
+  upset that makes row 0 uncorrectable after that presentation (up to 9 cycles, or since its read
+  before the forced value when no row 0 is presented in the span) is not seen by the pass: ARMED
+  at step 1 and ABORT_UNCORR at step 2, not CHECK_UNCORR at step 1 (not run). A transient on
+  trl_fc's voted lock net drops the lock with no phase trip counted, and one on the relock select
+  restarts with no off-phase run behind it. `relock_scrub`'s model call is exact in counts, not
+  in cycles, over the unlocked span (one flip per bank and row in each span).
 - Single-copy pipeline flops (trl_in with its decode select and pattern load, trl_mac's per-lane
   phase and map-capture copies, trl_pack_lane's word copies, trl_fmt valid bits, trl_health events
   and its two mismatch-report delay flops, the packer's allocation flops of phases 1 to 3 and its
