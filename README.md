@@ -216,6 +216,17 @@ Weaknesses found:
   module of P wins and none earns a share, and the deficits' sum off zero for good (seen in a
   one-bit upset simulation outside the test list, where `a_deficit_zero_sum` fires). Not built: a
   share of S when p >= |P|, which would keep the sum at 0.
+- trl_tmr_reg has one voter per register: each copy reloads from the same voted net through its
+  own enable multiplexer, which synthesis may merge into one cell per bit (the three flops stay
+  apart, `syn/check_tmr.py` checks flops only). A transient on that net or cell at a clock edge
+  loads all three copies: a lasting change from one event. Three voters, one per copy, are not
+  built; no netlist was checked for the merged multiplexer.
+- The model counts a flip made while unlocked only when its row is read and written back in the
+  rest of the forced crossing; the specification counts a flip into any row. `relock_copy_flip`
+  puts its flip inside that span.
+- Bench: the clear FSM state and the CAL cells each have two writers in the bench (one write
+  block, the flip blocks); `ru_flip` holds one flip's parameters, so two flips requested in one
+  time step lose one (no test does).
 - A backdoor load within 3 cycles after a flip into the same row loses its word to the pending
   scrub write-back (Test access rules so); tests that then commit rewrite the word.
 - The model resolves counters and status per crossing: tests read them a crossing after an event
