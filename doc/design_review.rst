@@ -459,8 +459,11 @@ and filter.
      - The register file's phase-9 write-commit decode drives about 620 field enables (34,560
        copy-flop enables in the large build).
      - timing
-     - See the README's Phase control line.
-     - Sign-off figures, Synthesis (loads)
+     - Not changed. A registered enable per field group, tried, left the current cycle's gate
+       (lock, forced value) on every field's path: flop pins reached from ``timing.phase``
+       13,218 before, 13,233 after, and Yosys's mapping already splits the decode into trees of
+       63 loads or fewer (small build, generic cells); not taken in.
+     - none (listed in the README)
    * - F7
      - Comments: a jump "shown as a value in 0..9" (trl_fc shows 15); trl_mac's lat.valid.
      - style

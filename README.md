@@ -131,7 +131,9 @@ Not yet built or not yet run:
   phase in 0..9 (a forced value is not known a cycle early). Still shared: trl_ctx's stamp and
   open decodes (one unit each, 5 and 6 loads) and, on the first locked cycle, the lock and phase
   bit 0 into every bank's read row: each is 1 on that cycle, which a registered copy cannot see a
-  cycle early.
+  cycle early; the register file's phase-9 write-commit decode into every field's enable (620
+  fields in the large build; a per-group copy leaves the same current-cycle gate on the path:
+  Design review, Release review F6); trl_pack's `ph[1]` and `ph[8]` (624 and 358 loads).
 - Netlist tests: `gls-top-port` (the small top bench on the 813 k-cell netlist) not run: its
   Verilator build was stopped at 14 minutes and 8.1 GB for memory (the same bench passes on the
   RTL); it places I2C writes only, so no register read runs on a netlist. `gls-top-upset` uses
