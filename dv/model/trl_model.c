@@ -2114,7 +2114,7 @@ static void apply_force(int value, int t) {
  * the FSMs hold, so their step anchors move on by one; frame k's state is the one held. On the
  * relocking cycle t (Timing, Phase restart, cut work) a cut check pass, copy or clear starts
  * again with the phases of crossing 0: check rows presented (0, 2)..(1, 1) with the result at
- * step 1, copy rows presented (0, 1)..(1, 0), clear row r written at the end of (0, r). A pass
+ * step 1, copy rows presented (0, 1)..(1, 2), clear row r written at the end of (0, r). A pass
  * cut on its last row is complete: its own result at step 1, no row read again. */
 static void store_freeze(int k, int t) {
   store_t *st = &model.st;
@@ -2134,9 +2134,9 @@ static void store_freeze(int k, int t) {
       st->check_step = t / CYCLES_PER_XING - 1;
       st->check_held = 1;
     }
-    if (st->redo_copy && st->state == CS_COPY) {
+    if (st->redo_copy && st->state == CS_COPY) {  /* rows 9, 0 read unlocked, so read again */
       st->copy_from = t + 1;
-      st->copy_to = t + CYCLES_PER_XING;
+      st->copy_to = t + CYCLES_PER_XING + 2;
     }
     if (st->redo_clear && clear_busy()) {
       st->eng.start = t;
@@ -2587,13 +2587,14 @@ static int commit_to(const acc_view_t *v, int m) {
   return v->target == m && (v->state == CS_CHECKING || v->state == CS_ARMED);
 }
 
-/* A CTX_CMD accepted before a phase restart that cut its step waits for step 0 of the new lock;
- * a CTX_CMD requested before that step (crossing 0) is refused (Timing, Phase restart, cut work).
- * In locked running every command in force before crossing x is applied by a request in x. */
-static int cut_cmd_waiting(int x) {
+/* A CTX_CMD or STAGE_WIN write accepted before a phase restart that cut its step waits for step 0
+ * of the new lock; one of the same register requested before that step (crossing 0) is refused
+ * (Timing, Phase restart, cut work). In locked running every write in force before crossing x is
+ * applied by a request in x. */
+static int cut_write_waiting(int x, int id) {
   for (size_t i = model.stv.next; i < model.wlog_n; i++) {
     const write_t *w = &model.wlog[i];
-    if (w->reg.id == R_CTX_CMD && w->in_force >= 0 && w->in_force < x) return 1;
+    if (w->reg.id == id && w->in_force >= 0 && w->in_force < x) return 1;
   }
   return 0;
 }
@@ -2638,7 +2639,8 @@ static int write_refusal(const reg_t *r, int x, unsigned data, const acc_view_t 
       (!model.locked || v->state != CS_LOADING || v->busy)) {
     return ERR_STAGE_CLOSED;
   }
-  if (r->id == R_CTX_CMD && (!model.locked || cut_cmd_waiting(x) || !cmd_accepted(data, v))) {
+  if (r->id == R_STAGE_WIN && cut_write_waiting(x, R_STAGE_WIN)) return ERR_STAGE_CLOSED;
+  if (r->id == R_CTX_CMD && (!model.locked || cut_write_waiting(x, R_CTX_CMD) || !cmd_accepted(data, v))) {
     return ERR_CMD_REFUSED;
   }
   return 0;

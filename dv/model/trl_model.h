@@ -264,7 +264,9 @@ void trl_model_commit_force(int xing, int phase, int state);
  * clear's rows cut before its last row runs again in crossing 0 of the new lock (a check pass cut
  * on its last row's cycle is complete: its result at step 1); a CTX_CMD accepted before the
  * forced value whose step it cut is applied at step 0 of the new lock, and a CTX_CMD requested
- * in crossing 0 of the new lock meanwhile is refused (CMD_REFUSED). The unlocked
+ * in crossing 0 of the new lock meanwhile is refused (CMD_REFUSED); so is a STAGE_WIN write
+ * (stored at step 0; one requested in crossing 0 STAGE_CLOSED). A cut COPY reads staging rows
+ * presented (0, 1)..(1, 2), rows 9 and 0 twice (their first reads were unlocked). The unlocked
  * cycles are the rest of the forced crossing here, so scrub write-backs and flips in them are
  * not cycle-exact. TRAIN_DROP_CNT counts the training frames whose crossing t + 6 began by the
  * forced cycle (the frame being sent, cut, and those before), not a frame allocated after the

@@ -2755,6 +2755,85 @@ static void test_relock_cmd(void) {
         "no command cut: a CTX_CMD in crossing 0 of the new lock accepted");
 }
 
+/* J8: a STAGE_WIN write accepted before a forced value whose step it cut is stored at step 0 of
+ * the new lock; a STAGE_WIN write requested in crossing 0 of the new lock is refused
+ * (STAGE_CLOSED, nothing stored), one on (1, 0) or later accepted. */
+#define ERR_CODE_STAGE_CLOSED(w) (((unsigned)A_STAGE_WIN(w) << 16) | 0x08u)
+
+static void test_relock_stage(void) {
+  /* STAGE 2 at (1, 1), LOADING with the staging zeroed by crossing 3 */
+  const int forced_phase[2] = {0, 6};  /* (5, 0): the write's step; (4, 6): the write pending */
+  for (int i = 0; i < 2; i++) {
+    cx_reset();
+    wr(1, 1, A_CTX_CMD, CMD(STAGE, 2));
+    int cut = wr(4, 3, A_STAGE_WIN(40), 0x1234567u);
+    cx_to(forced_phase[i] == 0 ? 5 : 4);
+    trl_model_phase_restart(forced_phase[i] == 0 ? 5 : 4, forced_phase[i]);
+    relock_clear_err_code();
+    cx = -1;
+    int refused0 = wr(0, 2, A_STAGE_WIN(41), 0xAAAAu);
+    int refused9 = wr(0, 9, A_STAGE_WIN(42), 0xBBBBu);
+    unsigned code = rd(1, 0, A_ERR_CODE);
+    int later = wr(1, 0, A_STAGE_WIN(43), 0xCCCCu);
+    unsigned w40 = rd(2, 1, A_STAGE_WIN(40));
+    unsigned w41 = rd(2, 2, A_STAGE_WIN(41));
+    unsigned w42 = rd(2, 3, A_STAGE_WIN(42));
+    unsigned w43 = rd(2, 4, A_STAGE_WIN(43));
+    check(cut == 0 && refused0 == 0x08 && refused9 == 0x08 && later == 0 &&
+              code == ERR_CODE_STAGE_CLOSED(41) && w40 == 0x1234567u && w41 == 0 && w42 == 0 &&
+              w43 == 0xCCCCu && care_of(2, 1, A_STAGE_WIN(40)) == ~0u,
+          i == 0 ? "STAGE_WIN cut on its step (5, 0): stored at step 0, crossing-0 writes STAGE_CLOSED, (1, 0) accepted"
+                 : "STAGE_WIN pending at (4, 6): stored at step 0, crossing-0 writes STAGE_CLOSED, (1, 0) accepted");
+  }
+  /* no STAGE_WIN cut: one in crossing 0 of the new lock is accepted as usual */
+  cx_reset();
+  wr(1, 1, A_CTX_CMD, CMD(STAGE, 2));
+  cx_to(4);
+  trl_model_phase_restart(4, 4);
+  cx = -1;
+  check(wr(0, 4, A_STAGE_WIN(7), 0x77u) == 0 && rd(2, 1, A_STAGE_WIN(7)) == 0x77u,
+        "no STAGE_WIN cut: a STAGE_WIN write in crossing 0 of the new lock accepted");
+}
+
+/* J9: a COPY cut by a forced value reads the staging rows presented (0, 1)..(1, 2) of the new lock:
+ * rows 9 and 0, first read while unlocked, are copied from their reads at (0, 9) and (1, 0); a row
+ * read once (row 2 at (0, 2)) keeps that read. The staging words changed by a deposit on (0, 5). */
+static void test_relock_copy(void) {
+  net_t net;
+  unsigned image[IMAGE_WORDS];
+  unsigned changed[IMAGE_WORDS];
+  small_net(&net);
+  build_image(&net, image);
+  const int w_row0 = 5, w_row2 = 2 * ROW_WORDS + 4, w_row9 = 9 * ROW_WORDS + 3;
+  memcpy(changed, image, sizeof(changed));
+  changed[w_row0] ^= 0x5u;
+  changed[w_row2] ^= 0x5u;
+  changed[w_row9] ^= 0x5u;
+  /* SWAP at 10, COPY at step 13, forced on (14, 4) as in test_phase_restart_ctx */
+  restart_commit(image, 2, 10);
+  cx_to(14);
+  trl_model_phase_restart(14, 4);
+  cx = -1;
+  cx_to(0);
+  trl_model_bank_load_at(0, 5, STAGING, changed);
+  unsigned r0 = rd(3, 1, A_CTX_WIN(2, w_row0));
+  unsigned r2 = rd(3, 2, A_CTX_WIN(2, w_row2));
+  unsigned r9 = rd(3, 3, A_CTX_WIN(2, w_row9));
+  check(r0 == changed[w_row0] && r9 == changed[w_row9] && r2 == image[w_row2] &&
+            care_of(3, 3, A_CTX_WIN(2, w_row9)) == ~0u,
+        "COPY cut: rows 9 and 0 copied from their reads in crossings 0 and 1, row 2 from (0, 2)");
+  /* a one-bit flip into staging row 9 on (0, 6): the copy takes the corrected word, re-encoded */
+  restart_commit(image, 2, 10);
+  cx_to(14);
+  trl_model_phase_restart(14, 4);
+  cx = -1;
+  cx_to(0);
+  trl_model_bank_flip_at(0, 6, STAGING, w_row9, 1ULL << 9);
+  check(rd(3, 3, A_CTX_WIN(2, w_row9)) == image[w_row9] && rd(3, 4, A_CORR_CNT(STAGING)) == 1 &&
+            rd(3, 5, A_CORR_CNT(2)) == 0,
+        "COPY cut, one-bit staging flip in row 9: the target word corrected, one staging write-back");
+}
+
 /* J7: flips while unlocked after a restart (no strobe for thousands of cycles) are corrected by
  * the scrub, one CORR_CNT count each (an uncorrectable one counted once in UNCORR_CNT); the
  * words read corrected after the relock. */
@@ -2824,6 +2903,8 @@ int main(void) {
   test_relock_check_complete();
   test_relock_cmd();
   test_relock_scrub();
+  test_relock_stage();
+  test_relock_copy();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
