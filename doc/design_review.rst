@@ -386,7 +386,8 @@ a code of the table.
        committed command is never overwritten before its step, the command applied at a step
        is the one committed last. A STAGE_WIN write is refused (STAGE_CLOSED) under the same
        rule while a committed staging write waits for its step (trl_ctx_acc).
-     - not run
+     - ``small/relock_cmd``, ``large/relock_cmd``; the STAGE_WIN rule ``small/relock_stage``
+       (three cuts a seed, the crossing-0 write refused, the image committed)
    * - J7
      - The scrub while unlocked (phase 0) is not stated: one row only would be visited.
      - minor

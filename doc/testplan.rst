@@ -393,6 +393,17 @@ relock_cmd       both   phase-jump review case J6: STAGE, COMMIT, ABORT, QUARANT
                         bank's rows; one restart with nothing cut, its crossing-0 command
                         accepted. Every frame from crossing 6 against the model. In the list:
                         small seeds 1, 2, large seed 101
+relock_stage     both   cut-work table, STAGE_WIN and COPY: three STAGE_WIN writes requested on
+                        (j, p) in LOADING, their step cut on (j+1, 0), on (j, 9) and on (j, q)
+                        with the write pending, ERR_CODE cleared while unlocked; a STAGE_WIN
+                        write in crossing 0 refused (STAGE_CLOSED in the answer and ERR_CODE),
+                        one on (1, 0) accepted; the image committed after a BCR: its CRC check
+                        passes only with the cut word stored, the refused one not, the late one
+                        stored; the own bank read back. Two COPYs cut on (j+4, 1)..(j+5, 1), a
+                        one-bit flip into a staging word of row 9 or 0 on (0, 2)..(1, 3) of the
+                        new lock: COMMITTED, the target bank's words, its codeword of the
+                        flipped word (clean) and CORR_CNT against the model. In the list: small
+                        seeds 1, 2
 relock_scrub     small  phase-jump review case J7: three restarts each followed by 4,100..5,000
                         cycles without a strobe; six single-bit flips per span in distinct banks
                         and rows (staging too), spread from the second unlocked cycle to 600
@@ -728,7 +739,8 @@ relock_jump, relock_noise,
 relock_noise_p, relock_lock,
 relock_unlocked, relock_armed,
 relock_check, relock_scrub,
-relock_redo, relock_cmd
+relock_redo, relock_cmd,
+relock_stage
 fairness_share                             backdoor    loads timed to crossings
 ctx_* and cover_ctx                        backdoor    context-store timing: commands, window
                                                        writes and status reads placed on

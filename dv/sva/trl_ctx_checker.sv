@@ -369,6 +369,9 @@ module trl_ctx_checker
   logic rq_locked_q;  // requested while locked: an answer after a forced value still counts
   logic cut_q;  // a forced value since the last step: a command pending now had its step cut
   logic cut_wait;  // a cut command waits for step 0 of the new lock: CTX_CMD refused
+  logic sw_pend_q;  // an accepted STAGE_WIN write waiting for its step
+  logic [1:0] sw_steps_q;  // steps still to pass before it is stored
+  logic sw_cut_wait;  // a cut STAGE_WIN write waits for step 0: STAGE_WIN refused
 
   // Tracked context state: TARGET, clear busy windows, pending commands.
   logic [MODULE_IDX_BITS-1:0] target_q;  // CTX_STATUS.TARGET outside IDLE
@@ -402,7 +405,7 @@ module trl_ctx_checker
       input logic [REG_ADDR_BITS-1:0] a, input logic [DATA_BITS-1:0] d,
       input logic [COMMIT_STATE_BITS-1:0] s, input logic [MODULE_IDX_BITS-1:0] t,
       input logic [NUM_MODULES-1:0] q, input logic clear_busy, input logic write_busy,
-      input logic cmd_cut);
+      input logic cmd_cut, input logic stage_cut);
     logic [7:0] code;
     int unsigned op;
     int unsigned arg;
@@ -456,7 +459,8 @@ module trl_ctx_checker
       w = int'(a[WIN_BANK_SHIFT-1:2]);
       if (w >= CTX_IMAGE_WORDS) code = ERR_RESERVED_ADDR;
       else if (b < NUM_MODULES) code = ERR_BANK_ACTIVE;
-      else if (b == STAGE_WIN_BANK) code = loading_open ? ERR_NONE : ERR_STAGE_CLOSED;
+      else if (b == STAGE_WIN_BANK)
+        code = (loading_open && !stage_cut) ? ERR_NONE : ERR_STAGE_CLOSED;
       else code = ERR_RESERVED_ADDR;
     end
     if (write_busy && (code == ERR_NONE || code > ERR_WRITE_BUSY)) code = ERR_WRITE_BUSY;
@@ -478,6 +482,7 @@ module trl_ctx_checker
   logic step_now;  // this cycle ends with a step
   logic rsp_cmd;  // an accepted CTX_CMD answered this cycle
   logic rsp_apply;  // ... whose step is this cycle or has passed already
+  logic rsp_stage;  // an accepted STAGE_WIN write answered this cycle
   logic [CMD_SLOTS:0] cmd_apply;  // applied at the end of this cycle: queue entries, the answer
   logic [CMD_SLOTS:0][DATA_BITS-1:0] cmd_apply_data;
   logic [CMD_SLOTS:0][1:0] cmd_apply_abort;
@@ -492,6 +497,7 @@ module trl_ctx_checker
   // a command whose step a forced value cut is applied at step 0 of the new lock; a CTX_CMD
   // requested before that step's cycle is refused (on that cycle it sees the command applied)
   assign cut_wait = cut_q && cmd_pend_q != '0 && !step_now;
+  assign sw_cut_wait = cut_q && sw_pend_q && !step_now;  // likewise for STAGE_WIN
   assign cur_x = step_now ? xcnt_q + 1'b1 : xcnt_q;
   assign wb_sure = wb_valid_q && !wb_p9_q && wb_xing_q == cur_x;
   assign wb_maybe = wb_sure || (wb_valid_q && wb_p9_q && wb_xing_q + 1'b1 == cur_x);
@@ -541,7 +547,7 @@ module trl_ctx_checker
       v = '{st, target_q, i[0] ? quar_q1 : quar, i[1] ? clear_maybe : clear_sure_q};
       if (cmd_now) v = with_cmd(v, applied_data);
       codes_now[i] = ctx_write_code(req_addr_i, req_wdata_i, v.s, v.t, v.q, v.cb,
-                                    i[2] ? wb_maybe : wb_sure, cut_wait);
+                                    i[2] ? wb_maybe : wb_sure, cut_wait, sw_cut_wait);
     end
   end
 
@@ -557,7 +563,8 @@ module trl_ctx_checker
         i[0] ? quar_q1 : quar,
         i[1] ? clear_maybe : clear_sure_q,
         i[2] ? wb_maybe : wb_sure,
-        cut_wait
+        cut_wait,
+        sw_cut_wait
       );
     end
   end
@@ -586,6 +593,8 @@ module trl_ctx_checker
   assign rsp_cmd = rsp_valid_i && rq_pend_q && rq_write_q && rsp_ok_i && rq_locked_q &&
       rq_addr_q == REG_CTX_CMD;
   assign rsp_apply = rsp_cmd && (rq_steps_q == 2'd0 || (step_now && rq_steps_q == 2'd1));
+  assign rsp_stage = rsp_valid_i && rq_pend_q && rq_write_q && rsp_ok_i && rq_locked_q &&
+      rq_addr_q >= REG_STAGE_WIN && rq_addr_q < REG_STAGE_WIN + REG_ADDR_BITS'(4 * CTX_IMAGE_WORDS);
 
   always_comb begin
     for (int i = 0; i < CMD_SLOTS; i++) begin
@@ -1272,6 +1281,8 @@ module trl_ctx_checker
       rq_swap_q <= 1'b0;
       rq_locked_q <= 1'b0;
       cut_q <= 1'b0;
+      sw_pend_q <= 1'b0;
+      sw_steps_q <= '0;
       target_q <= '0;
       clear_sure_q <= 1'b0;
       clear_unsure_q <= '0;
@@ -1288,6 +1299,15 @@ module trl_ctx_checker
       if (step_now) xcnt_q <= xcnt_q + 1'b1;
       if (forced) cut_q <= 1'b1;
       else if (step_now) cut_q <= 1'b0;
+      // STAGE_WIN writes waiting for their step (no step while unlocked)
+      if (sw_pend_q && step_now) begin
+        if (sw_steps_q <= 2'd1) sw_pend_q <= 1'b0;
+        sw_steps_q <= sw_steps_q - 1'b1;
+      end
+      if (rsp_stage && rq_steps_q != 2'd0 && !(step_now && rq_steps_q == 2'd1)) begin
+        sw_pend_q  <= 1'b1;
+        sw_steps_q <= step_now ? rq_steps_q - 1'b1 : rq_steps_q;
+      end
       xst_q <= xst_now;
       if (cmd_apply != '0) apply_age_q <= '0;
       else if (apply_age_q != '1) apply_age_q <= apply_age_q + 1'b1;

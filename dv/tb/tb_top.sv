@@ -1309,6 +1309,7 @@ module tb_top;
   `include "tb_tests_relock.svh"  // writes trl_fc's phase copies
   `include "tb_tests_relock2.svh"  // writes trl_fc's phase copies, peeks bank words
   `include "tb_tests_relock3.svh"  // writes trl_fc's phase copies
+  `include "tb_tests_relock4.svh"  // writes trl_fc's phase copies, peeks bank words
 `endif
 `endif
   `include "tb_tests_cover.svh"
@@ -1369,6 +1370,7 @@ module tb_top;
       run_relock_test(test_name);  // in tb_tests_relock.svh
     else if (relock2_test_known(test_name)) run_relock2_test(test_name);  // in tb_tests_relock2.svh
     else if (test_name == "relock_cmd") run_relock3_test(test_name);  // in tb_tests_relock3.svh
+    else if (test_name == "relock_stage") run_relock4_test(test_name);  // in tb_tests_relock4.svh
 `endif
 `endif
     else if (test_name == "cover_walk") run_cover_test(test_name);  // in tb_tests_cover.svh

@@ -185,8 +185,8 @@ Weaknesses found:
   its next strobe (J3) and has no guard against noise strobes with codes of the table in step
   with the crossing (J2, not run); a noise strobe carrying a code of the table still ends an
   off-phase run; a cut CTX_CMD applies at step 0 of the new lock (J6, `relock_cmd`); a cut
-  STAGE_WIN write waits for step 0 likewise and a second one in crossing 0 is refused, but the
-  model does not have that rule and no suite test places one there. A clear cut by a restart
+  STAGE_WIN write waits for step 0 likewise and a second one in crossing 0 is refused
+  (`relock_stage`). A clear cut by a restart
   rewrites row 0 on every unlocked cycle (the units cannot see the cycle (0, 0) the
   specification names): a two-bit flip put into that row while unlocked is overwritten, not
   counted (not run). A 4-of-6 vote of counter and shadow, which
