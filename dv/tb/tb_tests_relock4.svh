@@ -116,8 +116,10 @@ endtask
 
 // Case n: a COPY cut on (j+4, 1)..(j+5, 1) (its rows presented (j+4, 1)..(j+5, 0), each written a
 // cycle later), a one-bit flip in a staging word of row 9 or 0 on a cycle of (0, 2)..(1, 3) of the
-// new lock; the target bank, its codeword there, CORR_CNT of both banks against the model.
-task automatic copy_case(input int n);
+// new lock; the target bank, its codeword there, CORR_CNT of both banks against the model. With
+// reload, staging words of rows 9, 0 and 2 changed instead by a load on (0, 3)..(0, 8): rows 9 and
+// 0 are read again locked, so the target takes their new words, row 2 (read on (0, 2)) its old one.
+task automatic copy_case(input int n, input bit reload);
   /*verilator no_inline_task*/
   int unsigned img[CTX_IMAGE_WORDS];
   int unsigned v;
@@ -133,6 +135,9 @@ task automatic copy_case(input int n);
   int bit_idx;
   int flip_t;
   int first_checked;
+  int unsigned changed[CTX_IMAGE_WORDS];
+  int unsigned want[CTX_IMAGE_WORDS];
+  int w_row[3];
   string what;
   m = lcg_range(rng, 0, NUM_MODULES - 1);
   what = $sformatf("relock_stage copy %0d (module %0d)", n, m);
@@ -148,6 +153,27 @@ task automatic copy_case(input int n);
   c = lcg_range(rng, 10 * (j + 4) + 1, 10 * (j + 5) + 1);
   cmd_restart(what, n, c / CYCLES_PER_XING, c % CYCLES_PER_XING);
   first_checked = frames_checked;
+  if (reload) begin
+    for (int w = 0; w < CTX_IMAGE_WORDS; w++) changed[w] = img[w];
+    w_row[0] = CTX_WORDS * 9 + lcg_range(rng, 0, CTX_WORDS - 1);
+    w_row[1] = lcg_range(rng, 0, CTX_WORDS - 1);
+    w_row[2] = CTX_WORDS * 2 + lcg_range(rng, 0, CTX_WORDS - 1);
+    foreach (w_row[i]) changed[w_row[i]] ^= 32'h0000_0004;
+    for (int w = 0; w < CTX_IMAGE_WORDS; w++) want[w] = changed[w];
+    want[w_row[2]] = img[w_row[2]];
+    flip_t = lcg_range(rng, 3, 8);
+    run_to(0, flip_t + 1);
+    bank_load(STAGING_BANK, changed);  // lands in (0, flip_t)
+    $display("INFO %s: COPY cut on (%0d, %0d), staging words %0d, %0d, %0d (rows 9, 0, 2) changed on (0, %0d)",
+             what, c / CYCLES_PER_XING, c % CYCLES_PER_XING, w_row[0], w_row[1], w_row[2], flip_t);
+    poll_state(CS_IDLE, 12, v);
+    if (result_of(v) != CTX_RESULT_COMMITTED)
+      fail($sformatf("%s: RESULT %02h after the cut COPY", what, result_of(v)));
+    for (int w = 0; w < CTX_IMAGE_WORDS; w++) bank_img[m][w] = want[w];
+    check_bank_reads(m, want, $sformatf("%s bank", what));
+    if (frames_checked == first_checked) fail($sformatf("%s: no frame compared after the relock", what));
+    return;
+  end
   row = (lcg_range(rng, 0, 1) == 1) ? 9 : 0;
   if (row == 9) stage_flips_row9++;
   word = CTX_WORDS * row + lcg_range(rng, 0, CTX_WORDS - 1);
@@ -188,12 +214,12 @@ task automatic test_relock_stage();
     n++;
     run_xings(lcg_range(rng, 2, 6));
   end
-  for (int i = 0; i < 2; i++) begin
+  for (int i = 0; i < 3; i++) begin
     orbit_setup(STAGE_ORBIT);
-    copy_case(i);
+    copy_case(i, i == 2);
     run_xings(lcg_range(rng, 2, 6));
   end
-  $display("FIGURE relock_stage: %0d STAGE_WIN writes cut on their step's cycle, on (j, 9) and pending (%0d by jumps): each stored at step 0, a crossing-0 STAGE_WIN refused STAGE_CLOSED, a later one accepted (%0d on (1, 0)), the image committed; 2 COPYs cut by a restart with a one-bit staging flip (%0d in row 9), the target bank against the model",
+  $display("FIGURE relock_stage: %0d STAGE_WIN writes cut on their step's cycle, on (j, 9) and pending (%0d by jumps): each stored at step 0, a crossing-0 STAGE_WIN refused STAGE_CLOSED, a later one accepted (%0d on (1, 0)), the image committed; 2 COPYs cut by a restart with a one-bit staging flip (%0d in row 9), 1 with staging rows 9, 0, 2 changed in crossing 0; the target bank against the model",
            n, cmd_jumps, stage_on_1_0, stage_flips_row9);
 endtask
 
