@@ -405,7 +405,7 @@ relock_stage     both   cut-work table, STAGE_WIN and COPY: three STAGE_WIN writ
                         flipped word (clean) and CORR_CNT against the model; a third with staging
                         words of rows 9, 0 and 2 changed by a load on (0, 3)..(0, 8): the target
                         takes the new words of rows 9 and 0 (read again locked), the old one of
-                        row 2. In the list: small seeds 1, 2
+                        row 2. In the list: small seeds 1, 2, large seed 101
 relock_scrub     small  phase-jump review case J7: three restarts each followed by 4,100..5,000
                         cycles without a strobe; six single-bit flips per span in distinct banks
                         and rows (staging too), spread from the second unlocked cycle to 600
