@@ -98,7 +98,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | CI time | this landing (7e56c0c): checks and bench builds 1,171 s beside one place-and-route run, the rest not finished at the landing; earlier, c8ba35b: 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 14 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_in_module's second attempt: +756.5 / +1485.8 ps, hold +7.7 ps); trl_mac_l2, trl_regarray, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module) (trl_pack_lane 1b446e5) |
-| netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt, trl_ctx_acc (trl_i2c_target, trl_health and trl_pack weak); routed trl_in_module: X-start **fails** (`act_o` unknown from cycle 800 under random phase-control inputs, cause not confirmed); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module); bench 200c17b (a0ee9a9 for trl_health's upsets, 0eaa31b for trl_ctx_acc and trl_in_module) |
+| netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt, trl_ctx_acc (trl_i2c_target, trl_health and trl_pack weak); routed trl_in_module: X-start **fails** (`act_o` unknown from cycle 800 under random phase-control inputs, cause not confirmed); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module); bench 200c17b (a0ee9a9 for trl_health's upsets, 7f61267 for trl_ctx_acc and trl_in_module) |
 
 ## Known issues
 
