@@ -739,9 +739,9 @@ each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
    ``make gls-upset GLS_BLOCK=small.trl_pack`` | the same | pass, weak | 99 upsets: outputs unchanged, one mismatch cycle each; outputs changed in 1 of 2,301 cycles; 52 s, 97 MB
    ``make gls-xstart GLS_BLOCK=small.trl_fmt`` | trl_fmt (small), netlist of 5dcd56a | pass | 102 copy flops known, outputs known for 4,393 cycles (changed in 2,448), ``desc.desc`` while ``desc.valid``, seed 1; 93 s, 99 MB; seeds 2 and 3 pass too (``vvp +SEED=`` on the same build); before that exception it failed as the upset run did (below)
    ``make gls-upset GLS_BLOCK=small.trl_fmt`` | the same | pass | 102 upsets: outputs unchanged, one mismatch cycle each, 2,370 cycles (changed in 1,379); 38 s, 99 MB; seeds 2 and 3 pass too
-   ``make gls-xstart GLS_BLOCK=small.trl_ctx_acc`` | trl_ctx_acc (small), netlist of 865e29a | pass | 237 copy flops known, outputs known for 7,498 cycles (changed in 594), seed 1; vvp 284 s, 69 MB
+   ``make gls-xstart GLS_BLOCK=small.trl_ctx_acc`` | trl_ctx_acc (small), netlist of 865e29a, bench of 7f61267 | pass | 237 copy flops known, outputs known for 7,498 cycles (changed in 594), seed 1; vvp 284 s, 69 MB
    ``make gls-upset GLS_BLOCK=small.trl_ctx_acc`` | the same | pass | 237 upsets, one at a time: outputs unchanged, one mismatch cycle each (237), 5,475 cycles (changed in 446); vvp 225 s, 69 MB
-   ``make gls-xstart GLS_BLOCK=small.trl_in_module`` | trl_in_module (small), netlist of e4ca495 | fails | 81 copy flops known after reset, but ``act_o`` unknown from cycle 800 of 3,910 (the first 10 reported); the bench drives the module's phase-control inputs (write and read slots and beats) at random, not in trl_in's order, so a read can meet a ring word never written; that cause is not confirmed, and no protocol stimulus for this block exists; ``gls-upset`` not run
+   ``make gls-xstart GLS_BLOCK=small.trl_in_module`` | trl_in_module (small), netlist of e4ca495, bench of 7f61267 | fails | 81 copy flops known after reset, but ``act_o`` unknown from cycle 800 of 3,910 (the first 10 reported); the bench drives the module's phase-control inputs (write and read slots and beats) at random, not in trl_in's order, so a read can meet a ring word never written; that cause is not confirmed, and no protocol stimulus for this block exists; ``gls-upset`` not run
    ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 5,398 cycles (changed in 1,357), seed 1; the ORBIT_LEN write acknowledged in all 7 bytes; module 0's header in 278 lane frames, back to BC 0 in 42; iverilog 132 s, 8.6 GB; vvp 2,526 s, 3.0 GB
    ``make gls-top-upset`` | the same (bench of 200c17b, the X-start record above) | pass | 24 one-cycle upsets (5 command, 4 each of state, ORBIT_LEN, BCR_VALUE, TRAIN_LEN, 3 CTRL): outputs equal the record in all 5,398 cycles; negative control, two copies of ORBIT_LEN bit 0: outputs differ from the record in 8 of 400 cycles (first at 5,291 ns), so the stimulus uses that register; vvp 2,668 s, 3.0 GB. Read from the record (not a check): module 0's header BC counts 0..7 between BCRs before the ORBIT_LEN write and 0..5 after it, each BCR sets 0, 16 training frames follow each LINK_RESET
    ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run; not retried (the place-and-route queue held the heavy lock)
