@@ -628,6 +628,7 @@ none for trl_regfile_cal, one of 48 fields per module).
    trl_mac_l1 (small) | unit of trl_mac | 44,259 | 5,500.1 | 41.7 % | +541.1 | 0.0 | +1308.8 | 0.0 | +1.7 | 0 | yes | 12.200 | 19.800 | 305.00 (1) | c3c550b | ``make pnr PNR_BLOCKS=small.trl_mac_l1``
    trl_ctx_acc (small) | unit of trl_ctx | 9,492 | 921.0 | 16.5 % | +952.8 | 0.0 | +1229.1 | 0.0 | +19.8 | 0 | yes | 0.331 | 0.509 | 2.07 (4) | 865e29a | ``make pnr PNR_BLOCKS=small.trl_ctx_acc``
    trl_in_module (small), second attempt | unit of trl_in | 17,162 | 2,204.1 | 44.9 % | +756.5 | 0.0 | +1485.8 | 0.0 | +7.7 | 0 | yes | 13.400 | 20.900 | 335.00 (1) | e4ca495 | ``make pnr PNR_BLOCKS=small.trl_in_module``
+   trl_regfile_read (small), second attempt | unit of trl_i2c | 13,116 | 1,141.7 | 9.0 % | +1228.0 | 0.0 | +1673.5 | 0.0 | +19.3 | 0 | yes | 0.621 | 0.969 | 3.88 (4) | f42bdfd | ``make pnr PNR_BLOCKS=small.trl_regfile_read``
    trl_in_module (small), first attempt: **hold miss** | unit of trl_in | 16,823 | 2,186.8 | 44.0 % | +668.3 | 0.0 | +1488.4 | 0.0 | **-2.9** (BC; TNS -10.0) | 0 | yes | 12.800 | 19.800 | 320.00 (1) | 5e6860c | ``make pnr PNR_BLOCKS=small.trl_in_module``
 
 Which rows cover which unit of trl_top (size taken, instances small / large); the logic in no row,
@@ -680,7 +681,12 @@ min, trl_pack 39 min, trl_fmt 29 min (5.0 GB peak), trl_mac_l1 2 h 21 min (detai
 37 min, 13.5 GB: 10,734 violations after its first pass, 0 after the eighth), trl_in_module 41
 min, trl_regfile_cal 5 min, trl_ctx_scrub 13 min, trl_ctx_scrub_staging 14 min; at NUM_CORES 6
 on the loaded machine: trl_ctx_acc 1 h 4 min (6.1 GB; detailed routing 37 min on its 12 % die),
-trl_in_module's second attempt 1 h 19 min (6.4 GB).
+trl_in_module's second attempt 1 h 19 min (6.4 GB); trl_regfile_read's second attempt 1 h 38 min
+(its first failed at pin placement, PPL-0024, at 12 %; placed at 6 % its core is 9.0 % used).
+trl_regarray's second attempt (e4ca495) reached detailed routing (1,744 violations after half of
+its first pass, 11.2 GB) and was stopped there, the machine out of memory beside the other
+builds; its RTL, config and SDC are unchanged since, so it was resumed from its global route
+(``5_1_grt``).
 
 trl_in_module's first attempt misses hold by 2.9 ps at BC (two endpoints, TNS -10.0 ps): the read
 beat, now a flop of the module (``rd_beat_q``), drives the ring RAM macro's read address through

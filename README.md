@@ -97,7 +97,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived; three drawn lines not rows (Known issues) | `make mutants`, 5bacac8 (4 jobs) |
 | CI time | this landing (7e56c0c): checks and bench builds 1,171 s beside one place-and-route run, the rest not finished at the landing; earlier, c8ba35b: 1,680 s (28.0 minutes) on 8 cores beside one place-and-route run, 9,241 s of CPU (checks and bench builds 738 s, list and unit runs 749 s, report and mutants 193 s); aim half an hour: met | `.ci/run` on a clean clone, c8ba35b |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
-| layout | 14 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_in_module's second attempt: +756.5 / +1485.8 ps, hold +7.7 ps); trl_mac_l2, trl_regarray, trl_regfile_read not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module) (trl_pack_lane 1b446e5) |
+| layout | 15 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_regfile_read, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_regfile_read's second attempt: 13,116 cells, +1228.0 / +1673.5 ps, hold +19.3 ps); trl_mac_l2 and trl_regarray not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module), f42bdfd (trl_regfile_read) (trl_pack_lane 1b446e5) |
 | netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt, trl_ctx_acc (trl_i2c_target, trl_health and trl_pack weak); routed trl_in_module: X-start **fails** (`act_o` unknown from cycle 800 under random phase-control inputs, cause not confirmed); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module); bench 200c17b (a0ee9a9 for trl_health's upsets, 7f61267 for trl_ctx_acc and trl_in_module) |
 
 ## Known issues
@@ -106,12 +106,13 @@ Release 1.0 is not made: its gate is not met (layout of every block, the full-si
 timing, the whole-top netlist smoke).
 
 Not yet built or not yet run:
-- `make pnr`: fourteen small blocks routed clean (Sign-off figures, Place and route), most of
-  them of the RTL before later changes in their units (trl_fc, trl_ctx_clear, trl_ctx_commit,
-  trl_pack, trl_pack_lane, trl_mac_l1 changed this landing; trl_health, register file earlier);
-  trl_in_module clean on its second attempt; trl_regarray's run (zero hold margin) not finished
-  at this landing; trl_regfile_read stopped in its synthesis to free the machine for
-  trl_in_module (not routed); trl_mac_l2 (57 k cells) not attempted. Logic in no row: trl_ctx's
+- `make pnr`: fifteen small blocks routed clean (Sign-off figures, Place and route), most of
+  them of the RTL before later changes in their units (trl_fc, trl_in_module, trl_mac_l1,
+  trl_ctx_clear, trl_ctx_commit, trl_ctx_acc, trl_pack, trl_pack_lane and the register file
+  changed since their runs); trl_in_module and trl_regfile_read clean on their second attempts;
+  trl_regarray's second attempt (zero hold margin) stopped in detailed routing for memory and
+  resumed from its global route, not finished at this landing (Sign-off figures, Place and
+  route); trl_mac_l2 (57 k cells) not attempted. Logic in no row: trl_ctx's
   own 35,395 cells (the SECDED decoders, write ports, view multiplexers), the register file's own
   logic and its other 28 fields (9,538 cells), trl_top's joins and reset tree; the whole top and
   the large trl_pack and trl_fmt are not rows.
