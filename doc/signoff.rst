@@ -337,6 +337,15 @@ CI time
 =======
 
 Aim: ``make ci`` in half an hour; hard limit 120 minutes on a CI machine that may have 2 cores.
+This landing's clean-clone ``.ci/run`` (empty HOME, commit bc12e46, 8 cores, beside trl_regarray's
+detailed routing on 6 threads): **3,079 s (51.3 minutes), 10,579 s of CPU**; checks and bench
+builds 1,321 s (formal 736 s), test list (242 runs, 5,343 s of simulator CPU) with the unit runs
+1,448 s, coverage report and mutants about 310 s. It failed on one mutant row without a verdict
+(M40: the per-consumer D and s enables removed its line, and the line it was moved to, a port
+connection, has no mutant-schema form); the row now names a line that has one. The aim is
+missed beside the layout run; on 2 cores at least 5,290 s (88 minutes) from the CPU time,
+estimated, not measured.
+
 This landing's clean-clone ``.ci/run`` (empty HOME, commit c8ba35b, 8 cores, beside one
 place-and-route run on 5 threads at nice 5): **1,680 s (28.0 minutes), 9,241 s of CPU** (user +
 sys of ``/usr/bin/time -v``); checks and bench builds 738 s (small bench 185 s, large 381 s:
