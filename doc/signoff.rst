@@ -256,7 +256,12 @@ Mutants
 one-line RTL faults (deliberate test bugs) in two draws with shuf: M01..M30 across the units from
 the RTL of 4d355bf, half in control logic, and M31..M46 over the lines changed from 4d355bf to
 7f61267 (phase restart, the per-instance phase copies, the register file's split), each unit's
-share by its changed lines; 13 of the second draw's 16 are rows (below). Every row runs on one
+share by its changed lines; 13 of the second draw's 16 are rows (below). Three rows moved with
+their lines after the draw (same faults): M11 (the triplicated partial-round order), M35 (a
+reformatted line) and M40 (trl_pack's allocator phase view, removed by the per-consumer D and s
+enables: the allocator a phase late, now on its first stage's select; in the clean-clone CI of
+bc12e46 it had no verdict on a port connection, then ``make mutants MUT_IDS=M40`` on 69952b9 killed
+it with smoke). Every row runs on one
 scratch copy of the small top bench, every fault behind its own ``+MUTANT`` select, built without
 coverage at -O0. Each row's test first runs on that copy with no fault selected; then the proofs
 and the rows of every unit whose unmutated runs passed, with ``+MAX_ERRORS=1`` (a killed run ends
