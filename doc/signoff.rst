@@ -700,7 +700,8 @@ trl_in_module's second attempt 1 h 19 min (6.4 GB); trl_regfile_read's second at
 trl_regarray's second attempt (e4ca495) reached detailed routing (1,744 violations after half of
 its first pass, 11.2 GB) and was stopped there, the machine out of memory beside the other
 builds; its RTL, config and SDC are unchanged since, so it was resumed from its global route
-(``5_1_grt``).
+(``5_1_grt``): at this landing it was in detailed routing's first repair pass (8,908 violations
+after the first pass, 13.6 GB), not finished, so it has no row.
 
 trl_in_module's first attempt misses hold by 2.9 ps at BC (two endpoints, TNS -10.0 ps): the read
 beat, now a flop of the module (``rd_beat_q``), drives the ring RAM macro's read address through

@@ -111,8 +111,9 @@ Not yet built or not yet run:
   trl_ctx_clear, trl_ctx_commit, trl_ctx_acc, trl_pack, trl_pack_lane and the register file
   changed since their runs); trl_in_module and trl_regfile_read clean on their second attempts;
   trl_regarray's second attempt (zero hold margin) stopped in detailed routing for memory and
-  resumed from its global route, not finished at this landing (Sign-off figures, Place and
-  route); trl_mac_l2 (57 k cells) not attempted. Logic in no row: trl_ctx's
+  resumed from its global route, not finished at this landing (8,908 violations after the
+  detailed router's first pass; Sign-off figures, Place and route); trl_mac_l2 (57 k cells) not
+  attempted. Logic in no row: trl_ctx's
   own 35,395 cells (the SECDED decoders, write ports, view multiplexers), the register file's own
   logic and its other 28 fields (9,538 cells), trl_top's joins and reset tree; the whole top and
   the large trl_pack and trl_fmt are not rows.
