@@ -121,8 +121,9 @@ Not yet built or not yet run:
   synth-datapath`), on the phase decode's unbuffered fan-out from trl_fc into every trl_in module;
   not placed, so the figure after buffering is not known. The RTL answer is built (per-instance
   copies of the phase control in trl_in, trl_mac, trl_ctx and trl_pack, below) and the full-size
-  top is not synthesized again (about three hours alone on the machine; this landing's machine
-  time went to layout rows), so the figure is of the RTL without it. Area script only (the speed
+  top is not synthesized again (about three hours alone on the machine; the last two landings'
+  machine time went to layout rows: this one's to trl_regfile_read and trl_regarray), so the
+  figure is of the RTL without it. One attempt at the full-size timing so far. Area script only (the speed
   script did not finish).
 - Phase control: every trl_in module, trl_mac_l1 and trl_mac_l2 instance, context bank (read
   row) and packer lane registers its own copy, decoded from the next phase, and so do each
