@@ -31,7 +31,7 @@ after the input. One 400 MHz clock, ten cycles per crossing; SystemVerilog, ASAP
 | `dv/formal/`, `dv/cov/`, `dv/mutants/`, `dv/gls/` | `make formal`, `make coverage`, `make mutants`, netlist tests |
 | `dv/tests/known_fail.txt` | failing tests kept in the suite, with reasons |
 | `doc/` | interface specification, top-level testplan, design review, [Sign-off figures](doc/signoff.rst) |
-| `syn/` | OpenROAD flow config and SDC for ASAP7, report table script, TMR check |
+| `syn/` | OpenROAD flow config and SDC for ASAP7, report table script, TMR check, net load count (`make -C syn loads`) |
 | `sw/trl_regs.h` | register map for control software |
 
 ## Use
