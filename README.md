@@ -94,7 +94,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | tests | this landing (bc12e46, clean clone): top level 242 of 242 runs passed (178 small, 64 large), every frame against the model (5,343 s of simulator CPU); `model-test` 410 of 410; unit benches 15 of 15; lint and elab clean on both builds; known failures: none; `make test-long` (large build through the I2C pins) 3 of 3 on the RTL of c8ba35b (4,813 s of simulator CPU), not rerun | `make ci`, bc12e46; `make test-long`, RTL of c8ba35b |
 | coverage | lines 802/838, 95.7 %; branches 567/584, 97.1 %; every unit 90 % or more (trl_ctx 97.0 / 95.5 %, the register file 95.5 / 95.7 %, shared logic 91.1 % of lines); cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, bc12e46 |
 | formal | 17 of 17 PASS, 736 s in CI (beside one place-and-route run); the two long proofs PASS, 72 s and 220 s, on the RTL of 225003e, not rerun | `make formal`, bc12e46; `make formal-ctx-long`, RTL of 225003e |
-| mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived; in CI on bc12e46 40 killed and M40 without a verdict (its line, moved to a port connection, had no schema form), then M40 on a line that has one, alone: killed; three drawn lines not rows (Known issues) | `make mutants`, bc12e46; `make mutants MUT_IDS=M40`, 69952b9 |
+| mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived, on a clean clone of fe88e7e (6 jobs); in the clean-clone CI of bc12e46 M40 had no verdict (its line, moved to a port connection, had no schema form) and now names a line that has one; three drawn lines not rows (Known issues) | `make mutants`, fe88e7e; `.ci/run`, bc12e46 |
 | CI time | this landing (bc12e46): 3,079 s (51.3 minutes) on 8 cores beside one place-and-route run (trl_regarray's detailed routing, 6 threads), 10,579 s of CPU (checks and bench builds 1,321 s, list and unit runs 1,448 s, report and mutants about 310 s); `make ci` failed there on one mutant row without a verdict (M40, its line moved to a port connection the mutant schema cannot take; moved to a line it can, then run alone: below); aim half an hour: missed beside the layout run (c8ba35b: 1,680 s) | `.ci/run` on a clean clone, bc12e46 |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
 | layout | 15 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_regfile_read, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_regfile_read's second attempt: 13,116 cells, +1228.0 / +1673.5 ps, hold +19.3 ps); trl_mac_l2 and trl_regarray not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module), f42bdfd (trl_regfile_read) (trl_pack_lane 1b446e5) |
