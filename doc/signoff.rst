@@ -766,7 +766,7 @@ each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
    ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 5,398 cycles (changed in 1,357), seed 1; the ORBIT_LEN write acknowledged in all 7 bytes; module 0's header in 278 lane frames, back to BC 0 in 42; iverilog 132 s, 8.6 GB; vvp 2,526 s, 3.0 GB
    ``make gls-top-upset`` | the same (bench of 200c17b, the X-start record above) | pass | 24 one-cycle upsets (5 command, 4 each of state, ORBIT_LEN, BCR_VALUE, TRAIN_LEN, 3 CTRL): outputs equal the record in all 5,398 cycles; negative control, two copies of ORBIT_LEN bit 0: outputs differ from the record in 8 of 400 cycles (first at 5,291 ns), so the stimulus uses that register; vvp 2,668 s, 3.0 GB. Read from the record (not a check): module 0's header BC counts 0..7 between BCRs before the ORBIT_LEN write and 0..5 after it, each BCR sets 0, 16 training frames follow each LINK_RESET
    ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run; not retried (the place-and-route queue held the heavy lock)
-   ``make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...`` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 226 s, run 12 s
+   ``make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...`` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 226 s, run 12 s; on 3d97eac (the train-voter tests now left out of this bench, which had stopped elaborating with them): pass, the same figures, build 203 s, run 12 s
 
 Whole small top (``GLS_TOP_NETLIST=`` the ``1_2_yosys.v`` of ``make synth SYN_BUILD=small``): one
 instance in Icarus, through its ports only: the first strobe out of reset locks it, then a strobe
