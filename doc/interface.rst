@@ -40,6 +40,9 @@ port                dir    width        meaning
                                         2-of-3 voter per triplicated copy (one upset resets
                                         no control state), so the internal reset follows
                                         ``rst_ni`` by 2 cycles. Hold low for at least 4 cycles.
+                                        With cycle 0 the first whose closing edge samples
+                                        ``rst_ni`` high, strobes on cycles 0 and 1 are ignored;
+                                        one on cycle 2 or later can lock.
 ``in_valid_i``      in     N            beat valid, per module
 ``in_data_i``       in     N x 54       beat: code j of the beat at bits [9j+8 : 9j], j = 0..5
 ``fc_strobe_i``     in     1            fast-command strobe, one per crossing on phase 0
@@ -65,6 +68,7 @@ the phase (a strobe with another code is ignored and not counted while unlocked)
 **crossing 0**, its code is acted on, and from then on the phase counts 0..9 and the crossing
 number by one at every phase 0. Cycle (k, p) below means phase p of crossing k: the clock period whose closing edge samples the
 inputs of that phase. The lock holds until the next reset or a phase restart (below).
+``lane_data_o`` and ``lane_sof_o`` stay 0 until crossing 6 of the first lock, as after a relock.
 
 ``fc_strobe_i`` and ``fc_code_i`` go into an input register (triplicated) and the lock and phase
 flops of trl_fc only; every unit sees the lock from (0, 1). The one effect at the ports: a
@@ -141,11 +145,14 @@ A sender whose strobes move to another phase (or a restart that relocked on a st
 leaves every later strobe off phase: the fourth in a row on one phase with a code of the table
 restarts the block as above, and the strobe after it relocks it: the fifth strobe after the
 move (four crossings after the first off-phase one, with a strobe every crossing); a sender
-that strobes only for commands waits as many strobes, and none come without strobes. From the first
-off-phase strobe to the relocking one the outputs, FRAME_ERR_CNT, ERR_STATUS.FRAME,
-TRAIN_DROP_CNT and the packer's deficits D and start s are not specified (D and s are kept at the
-relock as that window left them), and the commit and clear FSMs step on the block's own
-crossings. BC follows the sender again from the first BCR after a relock. After any restart no
+that strobes only for commands waits as many strobes, and none come without strobes. For a run
+that restarts the block, from its first off-phase strobe to the relocking one FRAME_ERR_CNT,
+ERR_STATUS.FRAME, TRAIN_DROP_CNT and the packer's deficits D and start s are not specified (D
+and s are kept at the relock as that window left them), and the commit and clear FSMs step on
+the block's own crossings; the outputs are not specified from its first strobe to 3 cycles
+after the forced value, then 0 until crossing 6 of the new lock (Outputs until the bound). An
+off-phase strobe that completes no such run changes nothing but FC_PHASE_ERR_CNT and
+ERR_STATUS.FC. BC follows the sender again from the first BCR after a relock. After any restart no
 crossing is an orbit boundary until the first BCR is applied, so an ARMED commit swaps at the
 first orbit boundary after it, or its watchdog returns it to LOADING (Watchdogs).
 
@@ -191,7 +198,8 @@ a clear with rows written and  all ten rows again in crossing 0, row r at the en
 not done (CLEAR b, the STAGE   CLEAR_BUSY until then, CLEAR_DONE from (1, 0)
 or RETURN zeroing)
 a CTX_CMD accepted and its     applied at step 0 of the new lock; a CTX_CMD requested in
-step cut                       crossing 0 of the new lock is refused (CMD_REFUSED)
+step cut                       crossing 0 of the new lock while it waits for step 0 is refused
+                               (CMD_REFUSED); otherwise one is checked as usual
 a STAGE_WIN write accepted     stored at step 0 of the new lock; a STAGE_WIN write requested
 and its step cut               in crossing 0 of the new lock is refused (STAGE_CLOSED)
 =============================  =================================================================
@@ -207,7 +215,8 @@ Input
 
 A beat is 6 nine-bit codes; cell c = 6b + j is code j of beat b. A beat with ``in_valid_i[m]``
 low on phase b (0..7) is stored as six zero codes, and the arrival is counted once in
-FRAME_ERR_CNT[m]. ``in_valid_i`` on phases 8 and 9 is ignored. A ring slot not written since
+FRAME_ERR_CNT[m]: its missing beats are one event at (a, 9), when the arrival is judged, not at
+the beat. ``in_valid_i`` on phases 8 and 9 is ignored. A ring slot not written since
 reset reads as zero codes (no count); a slot counts as written once beat 7 of its arrival is
 written, at (a, 8). Inputs before the lock are ignored; the beat on the locking cycle is beat 0
 of crossing 0. A crossing with no beats at all is an arrival with eight missing beats.
@@ -263,7 +272,8 @@ Layer 2: latent n (0..11): pre2[n] = bias[4 + n] + sum over i = 0..63 of w2[n][i
 
 Double-precision path (model only): the same network on reals with no rounding: act = min(d *
 gain / 2^s, 255), out1 = min(max(pre1, 0) / 2^SHIFT_L1, 255), latent = min(max(pre2, 0) /
-2^SHIFT_L2, 63).
+2^SHIFT_L2, 63). The accuracy figure (Test plan, accuracy) is measured with the SIGNED context rule
+of the test plan's generator rules, threshold 0, and its calibration.
 
 Context bank and image
 ======================
@@ -432,10 +442,11 @@ j + 9              IDLE            first step with the zeroing done; target name
 
 A command requested on phase 0 of crossing k+1 (the cycle of step k) is checked with the command
 of step k applied; whether it sees the FSM's own transition of step k (check result, SWAP,
-RETURN, clear end, watchdog) is not specified. No context write is accepted before the lock, on
-the locking cycle, while unlocked after a phase restart, or before the post-reset clear is done
-(CMD_REFUSED, STAGE_CLOSED). ALIGN_DELAY[m] requested on
-that phase 0 after a COMMIT m is refused (ALIGN_ACTIVE).
+RETURN, clear end, watchdog) is not specified. No context write (CTX_CMD, STAGE_CRC, STAGE_WIN)
+is accepted before the lock, on the locking cycle, while unlocked after a phase restart, or
+before the post-reset clear is done (CMD_REFUSED, STAGE_CLOSED). ALIGN_DELAY is accepted before
+the lock under its own rule (m quarantined) and commits at once, as every write then.
+ALIGN_DELAY[m] requested on that phase 0 after a COMMIT m is refused (ALIGN_ACTIVE).
 
 Range check: every weight slot in [-31, 31] (the value -32 fails), every bias in [-16384,
 16383], bits [31:30] of words 0..16, bits [31:8] of parameter word 8 and [31:6] of word 9 zero,
@@ -510,7 +521,8 @@ id      FSM             bound                                        safe state
 5       I2C target      2^20 cycles without SCL edge in a transfer   idle, SDA released
 ======  ==============  ===========================================  ==================================
 
-LOADING and IDLE have none. A test forces a stuck state by writing two copies of a triplicated
+The ARMED bound trips at the step ORBIT_LEN + 16 after the step that entered ARMED. LOADING and
+IDLE have none. A test forces a stuck state by writing two copies of a triplicated
 state register (Test access); that cycle is a voter mismatch like an upset (VOTER_MISMATCH_CNT,
 ERR_STATUS.VOTER).
 
@@ -711,14 +723,14 @@ address                 name                acc.  fields                        
 0x7C00 + 4w             STAGE_WIN           RW    staging word w < 180, written only in LOADING    --
 ======================  ==================  ====  ===============================================  =================
 
-RO: write refused (ERR_READ_ONLY). W1C: write 1 to clear a bit. RC: any write clears. Counters
-are 16-bit, saturating, triplicated. VOTER_MISMATCH_CNT counts the cycles in which the copies of
+RO: write refused (ERR_READ_ONLY), except CTX_WIN, whose writes give BANK_ACTIVE. W1C: write 1
+to clear a bit. RC: any write clears. Counters are 16-bit, saturating, triplicated. VOTER_MISMATCH_CNT counts the cycles in which the copies of
 any triplicated register differ: one per single-copy upset (the voter rewrites the copy on the
 next edge) and per two-copy write (Test access); upsets in one cycle count once, upsets in
 different cycles once each, whichever units they are in. An address not in the table, or marked
-*(not yet built)*, is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0 and
-records ERR_READ_RESERVED. Unaligned addresses and per-module registers of modules N and above
-are reserved. When several refusals apply, the lowest code is given.
+*(not yet built)*, is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0,
+records ERR_READ_RESERVED and sets ERR_STATUS.REG. Unaligned addresses and per-module registers
+of modules N and above are reserved. When several refusals apply, the lowest code is given.
 
 Refusals
 --------

@@ -28,7 +28,7 @@ neither hit nor excluded.
    the same with RESYNC (the deficit-rule review) | large, all full: RESYNC every 255: 6; every 237: 12; every 3: 6; module 0 quarantined, RESYNC every 7: 12; small, all full, RESYNC every 227: 12 (the L > G reading gives the same figures on these loads) | ``make test`` (``large/fairness_resync``, ``small/fairness_resync``)
    fairness, deviation from each module's fair share of the partial round, spread at most 100 | 12 (review case), 6 on the four loads | ``make test`` (``large/fairness_share``); ``unit_pack``
    deficit bound (N - 1) S / 2 | the review's pattern reaches 2.096 S (large) and 1.000 S (small), RTL equal to the model at every change; proved at N = 3 | ``make test`` (``deficit_pattern``); ``make formal`` (pack_deficit)
-   accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512), seeds 1 and 2 | ``make test`` (``large/accuracy``)
+   accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512), seeds 1 and 2; context rule SIGNED, threshold 0, with its calibration (Test plan, accuracy) | ``make test`` (``large/accuracy``)
    single-bit context upsets, one per 1,000 crossings, change no output bit | REPORT_CORRECTED clear: 5 flips in 6,000 crossings, 0 of 5,988 frames differ; set: C on the model's 6 packets | ``make test`` (``large/ctx_upset_single``, small seeds 1..3)
    a double-bit upset quarantines only its module within two crossings of detection | 12 flips, one per module: 0 or 1 crossing to the first quarantined frame, only its module's MOD_STATE bit set | ``make test`` (``large/ctx_upset_double``)
    a module's packets depend only on its own inputs and context | module 10 corrupted: 4,039 packets of the others equal, 0 violations; quarantined: 4,049, 0 | ``make test`` (``large/ctx_isolation``, ``small/ctx_isolation``)

@@ -429,9 +429,10 @@ fairness         large  target: 4,096 crossings each of module 0 full with the r
                         modules 0 and 1 full with the rest at 40 %: no packet within its
                         guarantee truncated; spread of the bits above the guarantee between the
                         modules truncated in every crossing, against 100
-accuracy         large  target: share of latents within 1 LSB of the double path on showers
-                        (CAL pedestal U{0..3}, gain U{448..576}, SHIFT_IN 1), against 99.5 %;
-                        every miss printed
+accuracy         large  target: share of latents within 1 LSB of the double path on showers,
+                        context rule SIGNED (Generator rules), threshold 0, calibration CAL
+                        pedestal U{0..3}, gain U{448..576}, SHIFT_IN 1; against 99.5 %; every
+                        miss printed
 latency          large  target: impulses on a zero background with random ALIGN_DELAY: latency
                         6 crossings for every impulse
 ===============  =====  ============================================================================
