@@ -779,16 +779,18 @@ filtered one):
 * SCL and SDA pass the two-flop synchronizer and a filter that takes a new level after 24 equal
   samples (60 ns; a 50 ns spike is rejected); SDA is seen 4 cycles behind SCL.
 * Out of reset each filter takes its line's first level, once it has 24 equal samples, with no
-  edge. A transfer under way when reset ends is not joined: the target waits for a START.
+  edge. A transfer under way when reset ends is not joined: the target waits for a START (one
+  whose SDA edge comes within about 60 ns of the end of reset is not seen).
 * An SDA edge while SCL is high is a START (SDA falls) or a STOP (SDA rises) only if SCL stays
-  high for the next 64 cycles; it takes effect on the 64th. An SCL fall within them makes it a
-  data change. A second SDA edge within them makes the first take effect at once; the second waits its own 64.
-* At the pins: an SDA change is data when SCL is seen high for at most about 170 ns after it
-  (a zero-hold change on an SCL fall that is slow, at most 120 ns in Fast-mode Plus, or that
-  rings for under 50 ns); this is the target's internal SDA hold. The standard's 300 ns does not
-  fit beside its 260 ns minimum for tHD;STA, so a START, repeated START or STOP needs SCL high
-  for 170 ns after its SDA edge (tHD;STA 260 ns leaves 90 ns). An SDA change 50 ns (tSU;DAT)
-  before an SCL rise is sampled by it.
+  high for the next 48 cycles; it takes effect on the 48th. An SCL fall within them makes it a
+  data change. A second SDA edge within them makes the first take effect at once; the second
+  waits its own 48.
+* At the pins: an SDA change is data when SCL is seen high for at most about 130 ns after it
+  (a zero-hold change on an SCL fall that rings for under 50 ns); this is the target's internal
+  SDA hold. A START, repeated START or STOP needs SCL
+  high for about 130 ns after its SDA edge, so tHD;STA (260 ns) leaves room for a 50 ns spike on
+  SDA just after a START. The standard's 300 ns internal hold does not fit beside its 260 ns
+  tHD;STA. An SDA change 50 ns (tSU;DAT) before an SCL rise is sampled by it.
 
 * Write: [address W] [pointer hi] [pointer lo] [d0] [d1] ...; the 16-bit byte pointer is loaded
   with its low byte. Bytes 0..2 of a word are ACKed; byte 3 sends the word {d3, d2, d1, d0} as
