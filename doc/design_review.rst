@@ -482,3 +482,85 @@ and filter.
      - process
      - Removed.
      - ``small/relock_check``, ``small/restart_miss``
+
+I2C line-conditioning review
+============================
+
+A model of the Slow control line conditioning (synchronizer, filters, SDA delay, the START/STOP
+window, reset) by a reviewer outside the design, driven by pin waveforms at the I2C-bus
+specification's Fast-mode Plus, Fast-mode and Standard-mode limits, with random sampling phase and
+input thresholds between 30 and 70 %; the RTL was not read. L1 and L2 are the defects that led to
+the present rules; the window length of L2's fix was then set on the same model (L3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - sev.
+     - fix
+     - test or run that covers it
+   * - L1
+     - Both filters started at 1 out of reset: with SDA low and SCL high at the release (another
+       device's ACK slot), SDA's filter made an edge with SCL high, a START the bus never had;
+       the target ACKed in the other device's transfer and wrote CTRL.
+     - corrupt
+     - Each filter takes its first level after 24 equal samples, with no edge (Slow control).
+     - ``small/i2c_reset_foreign``, ``unit_i2c`` part ``reset_foreign``
+   * - L2
+     - A ring on SCL's fall (8 to 40 ns, from 5 to 15 ns after it) delayed the filtered SCL fall
+       past a zero-hold SDA change: a STOP (the word NACKed, nothing written) or a START (a read
+       returning 0xFFFFFF79 for 0x12345679).
+     - corrupt
+     - An SDA edge with SCL high is START or STOP only if SCL stays high for the next 48 cycles;
+       an SCL fall within them makes it data (Slow control).
+     - ``small/i2c_scl_ring``, ``unit_i2c`` part ``ring``
+   * - L3
+     - With a 64-cycle window, a START at the minimum tHD;STA (260 ns) is lost when a 50 ns spike
+       on SDA comes 42 to 57 ns after its edge; [address W] [pointer] Sr [address R] then writes
+       {0xFF, 0xFF, 0xFF, address R} where a read was meant.
+     - corrupt
+     - Window 48 cycles: such STARTs are kept from a tHD;STA of 240 ns, and L2's ring stays data
+       with SDA up to 70 ns ahead of the SCL fall (20 ns with a 50 ns ring starting up to 57 ns
+       after the fall).
+     - the model only (outside the suite); no bench test puts a spike just after a START
+   * - L4
+     - The target's own SDA changes come about 63 ns after SCL crosses its threshold: with 300 ns
+       falls (Fast-mode or Standard-mode devices on the bus) its data hold at the pins is about
+       -235 ns, and a receiver with a low SCL threshold decodes STARTs and STOPs inside a read
+       from it; with Fast-mode Plus falls (120 ns) about -57 ns, against tHD;DAT >= 0.
+     - serious
+     - Not changed (the answer timing at the pins, Slow control, would move); listed in the
+       README. A fix would delay the target's SDA changes to 120 ns or more after its SCL fall,
+       inside tVD;DAT (450 ns).
+     - none
+   * - L5
+     - A 5 to 50 ns glitch on SDA starting 40 to 57 ns after a data change at the minimum tSU;DAT
+       (50 ns, Fast-mode Plus) moves the filtered SDA edge past the filtered SCL rise: the bit is
+       sampled wrong and a START or STOP follows.
+     - minor
+     - Not changed; listed in the README. In the model, a candidate only after 40 cycles of
+       filtered SCL high and data sampled 40 cycles after the rise decoded every such case.
+     - none
+   * - L6
+     - The internal hold is about 130 ns, not the standard's 300 ns: a Fast-mode or
+       Standard-mode transmitter that changes SDA as SCL passes 70 % with 300 ns falls is decoded
+       wrong in about a third of random-threshold trials (13 of 40 and 11 of 40, measured with
+       the 64-cycle window).
+     - note
+     - The block is a Fast-mode Plus target (Slow control); listed in the README.
+     - none
+   * - L7
+     - A START within about 60 ns of the end of reset is not seen.
+     - note
+     - Stated (Slow control).
+     - none
+
+Checked and found sound on the model (with the 64-cycle window unless stated): full transfers
+(START, bytes, repeated START, STOP, a new START after tBUF) at the Fast-mode Plus, Fast-mode and
+Standard-mode minima with zero and minimum data hold and setup, rise and fall times of 10 to
+1,000 ns and thresholds of 30 to 70 % per line; reset released at 300 random points of
+transfers (no false condition, the next START decoded); 50 ns spikes on either line outside the
+cases above; a START 65 ns or more after a STOP; a STOP after a START with SDA low 60 ns or
+more; the target's own drive decoded as data.
