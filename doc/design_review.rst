@@ -179,7 +179,8 @@ case was worked through and fixed in the design or the specification.
      - An accepted ABORT or QUARANTINE of the target blocks SWAP from its acceptance;
        ALIGN_DELAY[m] refused while a commit to m is in CHECKING or ARMED, and in the cycle
        after a COMMIT m is delivered.
-     - ``small/ctx_abort_armed``, ``large/ctx_abort_armed``
+     - ``small/ctx_abort_armed``, ``large/ctx_abort_armed``; on the boundary step's own cycle
+       ``small/ctx_abort_step``, ``large/ctx_abort_step``
 
 Deficit-rule review
 ===================

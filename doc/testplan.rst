@@ -567,6 +567,16 @@ ctx_abort_armed     both   second review case 5: ABORT on (j-1, 3), (j-1, 9), (j
                            (j, 8), (j, 9): no SWAP, ABORT_CMD, still quarantined; ALIGN_DELAY
                            refused (ALIGN_ACTIVE) in CHECKING and ARMED, accepted in LOADING;
                            (j+1, 0) is left open (checked against the state after step j)
+ctx_abort_step      both   ABORT and QUARANTINE of the target around an ARMED commit's boundary
+                           step x - 1 (ORBIT_LEN 4095, a BCR in crossing x - 1), requested on
+                           (x-1, 9): no SWAP, ABORT_CMD or ABORT_QUAR; on (x, 1): SWAP, the ABORT
+                           refused, IDLE, COMMITTED; on (x, 0), the step's cycle, through the
+                           bus backdoor: either, the design's reading taken from
+                           ``u_commit.u_state`` after the step and given to the model (before
+                           the transition as the same request on (x-1, 9)); answer, RESULT,
+                           ERR_CODE, ERR_STATUS and quarantine against both; in the ctx
+                           checker a_must_swap exempts that request, a_swap_if_refused and
+                           a_no_swap_while_answered hold its answer to the SWAP
 ctx_read_reserved   both   reads of reserved context addresses (window word 180 of bank 0, word
                            255 of bank N-1, bank N, staging word 180, 0x008C): READ_RESERVED
                            with data 0, ERR_CODE captures code and address

@@ -366,6 +366,7 @@ module trl_ctx_checker
   logic [COMMIT_STATE_BITS-1:0] rq_state_q;  // state at the request
   logic [1:0] rq_abort_q;  // 1 ABORT, 2 QUARANTINE of the target, requested in CHECKING or ARMED
   logic rq_swap_q;  // SWAP entered while such a request was outstanding
+  logic rq_due_q;  // ... requested on the cycle of a step that was to SWAP
   logic rq_locked_q;  // requested while locked: an answer after a forced value still counts
   logic cut_q;  // a forced value since the last step: a command pending now had its step cut
   logic cut_wait;  // a cut command waits for step 0 of the new lock: CTX_CMD refused
@@ -625,6 +626,7 @@ module trl_ctx_checker
   logic step_q;  // the previous cycle ended with a step
   logic bc_zero_q;  // bc_zero_next of that step
   logic [RUN_BITS-1:0] swap_run_q;  // cycles in SWAP .. RETURN
+  logic swap_due;  // must_swap but for a request on this cycle
   logic must_swap;
   logic abort_applied_q;  // an ABORT-like command was applied at the previous edge
   logic wdog_recent_q;
@@ -672,10 +674,13 @@ module trl_ctx_checker
   end
 
   // ARMED at a step with BC = 0, at least one crossing after ARMED began (j >= k + 3), nothing
-  // that aborts it: the step must SWAP.
-  assign must_swap = st == CS_ARMED && step_now && bc_zero_next_i && run_len >= RUN_BITS'(CYCLES_PER_XING) &&
+  // that aborts it: the step must SWAP. An ABORT or QUARANTINE of the target requested on the
+  // step's own cycle may be checked before the FSM's transition and block it; its answer then
+  // decides (a_no_swap_while_answered, a_swap_if_refused).
+  assign swap_due = st == CS_ARMED && step_now && bc_zero_next_i && run_len >= RUN_BITS'(CYCLES_PER_XING) &&
       !abort_pend && !stg_bad_run_q && stg_row_bad_q == '0 && !tainted_q &&
       !st_forced;
+  assign must_swap = swap_due && req_abort == 2'd0;
 
 
   a_swap_from_armed :
@@ -744,6 +749,8 @@ module trl_ctx_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni || !settled) enter_fsm && st == CS_RETURN);
   c_must_swap :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !settled) must_swap);
+  c_abort_on_step :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !settled) swap_due && req_abort != 2'd0);
   c_abort_before_boundary :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !settled)
       st == CS_ARMED && step_now && bc_zero_next_i && abort_pend);
@@ -1279,6 +1286,7 @@ module trl_ctx_checker
       rq_state_q <= CS_IDLE;
       rq_abort_q <= '0;
       rq_swap_q <= 1'b0;
+      rq_due_q <= 1'b0;
       rq_locked_q <= 1'b0;
       cut_q <= 1'b0;
       sw_pend_q <= 1'b0;
@@ -1336,6 +1344,7 @@ module trl_ctx_checker
         rq_state_q <= st;
         rq_abort_q <= req_abort;
         rq_swap_q <= 1'b0;
+        rq_due_q <= swap_due && req_abort != 2'd0;
         rq_locked_q <= locked_i;
       end else if (rq_pend_q) begin
         rq_post_q <= 1'b0;
@@ -1420,6 +1429,15 @@ module trl_ctx_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
       rsp_valid_i && rq_pend_q && rq_abort_q != 2'd0 && rsp_ok_i |-> !rq_swap_q)
   else $error("SWAP entered after an ABORT or QUARANTINE of the target was requested and accepted");
+
+  // Refused, it blocks nothing: the step it was requested on must have swapped.
+  a_swap_if_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
+      rsp_valid_i && rq_pend_q && rq_due_q && !rsp_ok_i |-> rq_swap_q || (st_enter && st == CS_SWAP))
+  else
+    $error(
+        "ABORT or QUARANTINE of the target requested on a boundary step's cycle refused, and no SWAP at that step"
+    );
 
   c_abort_answered_armed :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !settled)

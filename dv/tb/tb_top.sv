@@ -1306,6 +1306,9 @@ module tb_top;
   `include "tb_tests_pack_resync.svh"
   `include "tb_tests_closure_b.svh"
   `include "tb_tests_ctx_cov.svh"
+`ifndef TB_TOP_NETLIST
+  `include "tb_tests_ctx_step.svh"  // drives the register bus on a step's cycle, reads the commit state
+`endif
 `ifndef TB_FC_NETLIST
 `ifndef TB_TOP_NETLIST
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
@@ -1370,6 +1373,9 @@ module tb_top;
     else if (pack_resync_test_known(test_name)) run_pack_resync_test(test_name);  // in tb_tests_pack_resync.svh
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
     else if (ctx_cov_test_known(test_name)) run_ctx_cov_test(test_name);  // in tb_tests_ctx_cov.svh
+`ifndef TB_TOP_NETLIST
+    else if (test_name == "ctx_abort_step") run_ctx_step_test();  // in tb_tests_ctx_step.svh
+`endif
 `ifndef TB_FC_NETLIST
 `ifndef TB_TOP_NETLIST
     else if (upset_cut_test_known(test_name)) run_upset_cut_test(test_name);  // in tb_tests_upset_cut.svh
