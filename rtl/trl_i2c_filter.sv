@@ -1,5 +1,6 @@
 // I2C line conditioning: the synchronizer wrapper, an optional sample delay and a spike filter
-// that takes a new level only after SPIKE_SAMPLES consecutive samples of it.
+// that takes a new level only after SPIKE_SAMPLES consecutive samples of it. Out of reset the
+// first level is taken the same way, with no edge.
 module trl_i2c_filter
   import trl_pkg::*;
 #(
@@ -10,15 +11,25 @@ module trl_i2c_filter
     input  logic     rst_ni,
     input  tmr_rst_t rst_tmr_ni,  // one per TMR copy
     input  logic     line_i,      // asynchronous, idle high
-    output logic     level_o,     // filtered level (voted)
+    output logic     level_o,     // filtered level (voted); 0 until the first level is taken
     output logic     edge_o,      // level_o toggles at the end of this cycle
     output logic     mismatch_o
 );
-  localparam int unsigned FILT_CNT_BITS = $clog2(SPIKE_SAMPLES);
+  localparam int unsigned SYNC_STAGES = 2;  // flops of trl_sync2
+  // Out of reset the synchronizer and the delay line show their reset value for this many
+  // samples; the first level counts only the line's own samples after them.
+  localparam int unsigned FILL_SAMPLES = SYNC_STAGES + DELAY;
+  localparam int unsigned FIRST_LAST = FILL_SAMPLES + SPIKE_SAMPLES - 1;
+  localparam int unsigned FILT_CNT_BITS = $clog2(FIRST_LAST + 1);
   localparam logic [FILT_CNT_BITS-1:0] LAST_COUNT = FILT_CNT_BITS'(SPIKE_SAMPLES - 1);
+  localparam logic [FILT_CNT_BITS-1:0] FILL_COUNT = FILT_CNT_BITS'(FILL_SAMPLES);
+  localparam logic [FILT_CNT_BITS-1:0] FIRST_COUNT = FILT_CNT_BITS'(FIRST_LAST);
 
-  // count: consecutive samples so far that differ from level.
+  // has_level: the first level is taken. count, before it: FILL_SAMPLES plus the samples so far
+  // equal to level (the first level's candidate); after it: consecutive samples so far that
+  // differ from level.
   typedef struct packed {
+    logic                     has_level;
     logic                     level;
     logic [FILT_CNT_BITS-1:0] count;
   } filt_t;
@@ -57,24 +68,40 @@ module trl_i2c_filter
   end
 
   assign differs = delayed != filt_q.level;
-  assign edge_o  = differs && (filt_q.count == LAST_COUNT);
+  assign edge_o  = filt_q.has_level && differs && (filt_q.count == LAST_COUNT);
 
   always_comb begin
     filt_d = filt_q;
-    if (!differs || edge_o) begin
-      filt_d.count = '0;
+    if (!filt_q.has_level) begin
+      if (filt_q.count < FILL_COUNT) begin
+        filt_d.count = filt_q.count + FILT_CNT_BITS'(1);
+      end else if (differs || (filt_q.count == FILL_COUNT)) begin
+        // first sample of a run
+        filt_d.level = delayed;
+        filt_d.count = FILL_COUNT + FILT_CNT_BITS'(1);
+      end else if (filt_q.count == FIRST_COUNT) begin
+        filt_d.has_level = 1'b1;
+        filt_d.count     = '0;
+      end else begin
+        filt_d.count = filt_q.count + FILT_CNT_BITS'(1);
+      end
     end else begin
-      filt_d.count = filt_q.count + FILT_CNT_BITS'(1);
-    end
-    if (edge_o) begin
-      filt_d.level = delayed;
+      if (!differs || edge_o) begin
+        filt_d.count = '0;
+      end else begin
+        filt_d.count = filt_q.count + FILT_CNT_BITS'(1);
+      end
+      if (edge_o) begin
+        filt_d.level = delayed;
+      end
     end
   end
 
-  // Level and count triplicated: a single upset must neither fake an edge nor move a real one.
+  // has_level, level and count triplicated: a single upset must neither fake an edge nor move a
+  // real one.
   trl_tmr_reg #(
       .WIDTH      ($bits(filt_t)),
-      .RESET_VALUE({1'b1, FILT_CNT_BITS'(0)})
+      .RESET_VALUE({1'b0, 1'b1, FILT_CNT_BITS'(0)})
   ) u_filt (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -84,5 +111,6 @@ module trl_i2c_filter
       .mismatch_o(mismatch_o)
   );
 
-  assign level_o = filt_q.level;
+  // A line not yet known is low: SCL so seen makes no START or STOP.
+  assign level_o = filt_q.has_level && filt_q.level;
 endmodule

@@ -19,7 +19,12 @@ module trl_i2c_target
     output logic                                 mismatch_o     // voter mismatch, word upset
 );
   localparam int unsigned SPIKE_SAMPLES = 24;  // 60 ns; a 50 ns spike is at most 21 samples
-  localparam int unsigned SDA_DELAY = 4;  // SDA seen 10 ns behind SCL: a zero-hold change is data
+  localparam int unsigned SDA_DELAY = 4;  // SDA seen 10 ns behind SCL
+  // An SDA edge with SCL high is START or STOP once SCL has stayed high this long after it: a
+  // zero-hold SDA change on a slow or ringing SCL fall is data (the internal SDA hold, 160 ns).
+  localparam int unsigned COND_HOLD = 64;
+  localparam int unsigned COND_CNT_BITS = $clog2(COND_HOLD);
+  localparam logic [COND_CNT_BITS-1:0] COND_LAST = COND_CNT_BITS'(COND_HOLD - 1);
   localparam int unsigned BYTE_BITS = 8;
   localparam int unsigned BIT_CNT_BITS = $clog2(BYTE_BITS + 1);
   localparam logic [BIT_CNT_BITS-1:0] LAST_BIT = BIT_CNT_BITS'(BYTE_BITS);
@@ -57,15 +62,19 @@ module trl_i2c_target
   // Control state, triplicated. ptr is the byte address of the word in progress; lane its byte.
   typedef struct packed {
     state_e                   state;
-    byte_kind_e               kind;      // the byte being received
-    logic                     read;      // R/W bit of the last address byte
-    logic [BIT_CNT_BITS-1:0]  bits;      // SCL rises in this byte
+    byte_kind_e               kind;        // the byte being received
+    logic                     read;        // R/W bit of the last address byte
+    logic [BIT_CNT_BITS-1:0]  bits;        // SCL rises in this byte
     logic [LANE_IDX_BITS-1:0] lane;
     logic [REG_ADDR_BITS-1:0] ptr;
-    logic                     acked;     // the controller ACKed the read byte
-    logic                     req;       // register-bus request in this cycle
-    logic                     wait_rsp;  // request outstanding
-    logic                     drive;     // pull SDA low (i2c_sda_oe_o one cycle later)
+    logic                     acked;       // the controller ACKed the read byte
+    logic                     req;         // register-bus request in this cycle
+    logic                     wait_rsp;    // request outstanding
+    logic                     drive;       // pull SDA low (i2c_sda_oe_o one cycle later)
+    // START or STOP candidate: an SDA edge with SCL high, waiting for COND_HOLD cycles of SCL high
+    logic                     cond;
+    logic                     cond_start;  // SDA fell
+    logic [COND_CNT_BITS-1:0] cond_count;  // cycles since the SDA edge, less one
   } ctl_t;
 
   typedef struct packed {
@@ -81,6 +90,8 @@ module trl_i2c_target
   logic                                 sda_edge;
   logic                                 scl_rise;
   logic                                 scl_fall;
+  logic                                 cond_edge;
+  logic                                 cond_due;
   logic                                 start_cond;
   logic                                 stop_cond;
   ctl_t                                 ctl_q;
@@ -161,11 +172,15 @@ module trl_i2c_target
       .mismatch_o(mm_sda)
   );
 
-  // Levels before the edge decide: an SDA edge with SCL high is START or STOP.
+  // Levels before the edge decide. An SDA edge with SCL high and not falling opens a candidate;
+  // it takes effect COND_HOLD cycles later, or at once when a second SDA edge comes first. An SCL
+  // fall before then makes it a data change. start_cond and stop_cond are the confirmed ones.
   assign scl_rise = scl_edge && !scl;
   assign scl_fall = scl_edge && scl;
-  assign start_cond = sda_edge && sda && scl;
-  assign stop_cond = sda_edge && !sda && scl;
+  assign cond_edge = sda_edge && scl && !scl_fall;
+  assign cond_due = ctl_q.cond && ((ctl_q.cond_count == COND_LAST) || cond_edge);
+  assign start_cond = cond_due && ctl_q.cond_start;
+  assign stop_cond = cond_due && !ctl_q.cond_start;
 
   // ---------------------------------------------------------------- checks of the datapath
   // Shift register, held bytes and snapshot are single copies. Each received byte keeps the
@@ -203,6 +218,18 @@ module trl_i2c_target
     snap_en  = 1'b0;
     snap_d   = '0;
     data_err = 1'b0;
+
+    // The candidate follows the lines alone, whatever the transfer state.
+    if (cond_edge) begin
+      ctl_d.cond       = 1'b1;
+      ctl_d.cond_start = sda;
+      ctl_d.cond_count = '0;
+    end else if (cond_due || scl_fall) begin
+      ctl_d.cond       = 1'b0;
+      ctl_d.cond_count = '0;
+    end else if (ctl_q.cond) begin
+      ctl_d.cond_count = ctl_q.cond_count + COND_CNT_BITS'(1);
+    end
 
     if (trip) begin
       // Release SDA and drop the transfer; a partial word is discarded without its own code.

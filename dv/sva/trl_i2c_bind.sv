@@ -42,6 +42,8 @@ bind trl_i2c_target trl_i2c_target_sva u_target_sva (
     .bits_zero_i (ctl_q.bits == '0),
     .ptr_i       (ctl_q.ptr),
     .scl_i       (scl),
+    .sda_i       (sda),
+    .sda_edge_i  (sda_edge),
     .scl_fall_i  (scl_fall),
     .scl_edge_i  (scl_edge),
     .start_cond_i(start_cond),
@@ -54,9 +56,13 @@ bind trl_i2c_target trl_i2c_target_sva u_target_sva (
 );
 
 bind trl_i2c_filter trl_i2c_filter_sva #(
+    .DELAY        (DELAY),
     .SPIKE_SAMPLES(SPIKE_SAMPLES)
 ) u_filter_sva (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .edge_i(edge_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .sample_i   (delayed),
+    .has_level_i(filt_q.has_level),
+    .level_i    (level_o),
+    .edge_i     (edge_o)
 );

@@ -1,5 +1,6 @@
-// Assertions of trl_i2c_target, bound to it: SDA slots and timing, one request per word, the
-// register-bus wait, the watchdog release. The bind gives the control state as flags.
+// Assertions of trl_i2c_target, bound to it: START and STOP after the SDA hold, SDA slots and
+// timing, one request per word, the register-bus wait, the watchdog release. The bind gives the
+// control state as flags.
 module trl_i2c_target_sva
   import trl_pkg::*;
 (
@@ -21,6 +22,8 @@ module trl_i2c_target_sva
     input logic                     bits_zero_i,
     input logic [REG_ADDR_BITS-1:0] ptr_i,
     input logic                     scl_i,
+    input logic                     sda_i,         // filtered levels
+    input logic                     sda_edge_i,
     input logic                     scl_fall_i,
     input logic                     scl_edge_i,
     input logic                     start_cond_i,
@@ -32,6 +35,59 @@ module trl_i2c_target_sva
     input logic [              7:0] err_code_i
 );
   localparam logic [REG_ADDR_BITS-1:0] WORD_STEP = REG_ADDR_BITS'(DATA_BITS / 8);
+  localparam int unsigned COND_HOLD = 64;  // cycles of SCL high after a START or STOP edge
+  localparam int unsigned AGE_MAX = 2 * COND_HOLD;
+
+  // The last SDA edge (Slow control, Line conditioning): whether it came with SCL high and not
+  // falling, its direction, the cycles since, an SCL fall since, and a condition taken since.
+  logic        edge_high;
+  logic        cond;
+  logic        last_high_q;
+  logic        last_fell_q;
+  int unsigned last_age_q;  // saturating at AGE_MAX
+  logic        fall_since_q;
+  logic        cond_since_q;
+  logic        cond_open;  // the last edge still waits to be START or STOP
+
+  assign edge_high = sda_edge_i && scl_i && !scl_fall_i;
+  assign cond = start_cond_i || stop_cond_i;
+  assign cond_open = last_high_q && !fall_since_q && !cond_since_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_high_q  <= 1'b0;
+      last_fell_q  <= 1'b0;
+      last_age_q   <= AGE_MAX;
+      fall_since_q <= 1'b0;
+      cond_since_q <= 1'b0;
+    end else if (sda_edge_i) begin
+      last_high_q  <= edge_high;
+      last_fell_q  <= sda_i;
+      last_age_q   <= 1;
+      fall_since_q <= 1'b0;
+      cond_since_q <= 1'b0;
+    end else begin
+      if (last_age_q < AGE_MAX) last_age_q <= last_age_q + 1;
+      if (scl_fall_i) fall_since_q <= 1'b1;
+      if (cond) cond_since_q <= 1'b1;
+    end
+  end
+
+  // A condition only for an SDA edge seen with SCL high, on the 64th cycle of SCL high after it
+  // (an SCL fall in that cycle ends the hold too late), or at once on a second SDA edge; never
+  // after an SCL fall in the window, and once.
+  a_cond_after_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cond |-> cond_open && ((last_age_q == COND_HOLD) || edge_high));
+  a_cond_on_64th :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cond_open && (last_age_q == COND_HOLD) |-> cond);
+  a_cond_on_second_edge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cond_open && (last_age_q < COND_HOLD) && edge_high |-> cond);
+  a_start_on_fall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cond |-> start_cond_i == last_fell_q && stop_cond_i == !last_fell_q);
 
   // Internal signals only: tests may force bus.req_* while the target is idle.
   // SDA is pulled only in the ACK slot of a received byte and in the bits of a read byte.
