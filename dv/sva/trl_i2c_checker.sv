@@ -34,7 +34,10 @@ module trl_i2c_checker
   localparam int unsigned DUT_LAG = 2;
   localparam int unsigned WDOG_CYCLES = 1 << 20;
   localparam int unsigned WDOG_SLACK = 8;  // trip window around 2^20, either side
-  localparam int unsigned ERR_WAIT = 64;  // cycles from STOP or repeated START to the report
+  // cycles from a STOP or repeated START taking effect (COND_HOLD after its SDA edge) to its report
+  localparam int unsigned ERR_WAIT = 64;
+  localparam int unsigned COND_HOLD = 64;  // SCL high cycles after an SDA edge for START or STOP
+  localparam int unsigned HOLD_BITS = 7;
   localparam int unsigned TRIP_RELEASE = 2;  // cycles from the time-out report to SDA released
   localparam int unsigned IDLE_BITS = 22;
   localparam int unsigned RUN_BITS = 5;
@@ -149,66 +152,131 @@ module trl_i2c_checker
   endfunction
 
   // ---------------------------------------------------------------- pins: synchronizer, filter
-  logic [SYNC_STAGES-1:0] scl_sync_q;
-  logic [SYNC_STAGES-1:0] sda_sync_q;
-  logic [   RUN_BITS-1:0] scl_run_q;
-  logic [   RUN_BITS-1:0] sda_run_q;
-  logic                   scl_filt_q;
-  logic                   sda_filt_q;
-  logic [    SDA_LAG-1:0] sda_dly_q;
-  logic                   scl_q;  // the decoder's view, one cycle back
-  logic                   sda_q;
-  logic                   scl;  // the decoder's view
-  logic                   sda;
+  // A filter holds its level and the count of equal samples: of a new level once it has one, of
+  // the same value before that (out of reset the first level is taken with no edge).
+  typedef struct packed {
+    logic                valid;
+    logic                level;
+    logic [RUN_BITS-1:0] run;
+  } filt_t;
+
+  function automatic filt_t filter_step(input filt_t f, input logic sample);
+    filt_t n;
+    n = f;
+    if (!f.valid) begin
+      if (f.run == '0 || sample != f.level) begin
+        n.level = sample;
+        n.run   = RUN_BITS'(1);
+      end else if (f.run == RUN_BITS'(FILTER_SAMPLES - 1)) begin
+        n.valid = 1'b1;
+        n.run   = '0;
+      end else begin
+        n.run = f.run + 1'b1;
+      end
+    end else if (sample == f.level) begin
+      n.run = '0;
+    end else if (f.run == RUN_BITS'(FILTER_SAMPLES - 1)) begin
+      n.level = sample;
+      n.run   = '0;
+    end else begin
+      n.run = f.run + 1'b1;
+    end
+    return n;
+  endfunction
+
+  logic  [SYNC_STAGES-1:0] scl_sync_q;  // no reset: it samples the lines through reset
+  logic  [SYNC_STAGES-1:0] sda_sync_q;
+  filt_t                   scl_filt_q;
+  filt_t                   sda_filt_q;
+  logic  [    SDA_LAG-1:0] sda_dly_q;
+  logic  [    SDA_LAG-1:0] sda_ok_dly_q;
+  logic                    scl_q;  // the decoder's view, one cycle back
+  logic                    sda_q;
+  logic                    scl_ok_q;
+  logic                    sda_ok_q;
+  logic                    scl;  // the decoder's view
+  logic                    sda;
+  logic                    scl_ok;  // the filter has its first level
+  logic                    sda_ok;
+
+  always_ff @(posedge clk_i) begin
+    scl_sync_q <= {scl_sync_q[SYNC_STAGES-2:0], i2c_scl_i};
+    sda_sync_q <= {sda_sync_q[SYNC_STAGES-2:0], i2c_sda_i};
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      scl_sync_q <= '1;
-      sda_sync_q <= '1;
-      scl_run_q  <= '0;
-      sda_run_q  <= '0;
-      scl_filt_q <= 1'b1;
-      sda_filt_q <= 1'b1;
-      sda_dly_q  <= '1;
-      scl_q      <= 1'b1;
-      sda_q      <= 1'b1;
+      scl_filt_q   <= '0;
+      sda_filt_q   <= '0;
+      sda_dly_q    <= '0;
+      sda_ok_dly_q <= '0;
+      scl_q        <= 1'b0;
+      sda_q        <= 1'b0;
+      scl_ok_q     <= 1'b0;
+      sda_ok_q     <= 1'b0;
     end else begin
-      scl_sync_q <= {scl_sync_q[SYNC_STAGES-2:0], i2c_scl_i};
-      sda_sync_q <= {sda_sync_q[SYNC_STAGES-2:0], i2c_sda_i};
-      // a level is taken after FILTER_SAMPLES equal samples
-      if (scl_sync_q[SYNC_STAGES-1] == scl_filt_q) begin
-        scl_run_q <= '0;
-      end else if (scl_run_q == RUN_BITS'(FILTER_SAMPLES - 1)) begin
-        scl_run_q  <= '0;
-        scl_filt_q <= scl_sync_q[SYNC_STAGES-1];
-      end else begin
-        scl_run_q <= scl_run_q + 1'b1;
-      end
-      if (sda_sync_q[SYNC_STAGES-1] == sda_filt_q) begin
-        sda_run_q <= '0;
-      end else if (sda_run_q == RUN_BITS'(FILTER_SAMPLES - 1)) begin
-        sda_run_q  <= '0;
-        sda_filt_q <= sda_sync_q[SYNC_STAGES-1];
-      end else begin
-        sda_run_q <= sda_run_q + 1'b1;
-      end
-      sda_dly_q <= {sda_dly_q[SDA_LAG-2:0], sda_filt_q};
-      scl_q     <= scl;
-      sda_q     <= sda;
+      scl_filt_q   <= filter_step(scl_filt_q, scl_sync_q[SYNC_STAGES-1]);
+      sda_filt_q   <= filter_step(sda_filt_q, sda_sync_q[SYNC_STAGES-1]);
+      sda_dly_q    <= {sda_dly_q[SDA_LAG-2:0], sda_filt_q.level};
+      sda_ok_dly_q <= {sda_ok_dly_q[SDA_LAG-2:0], sda_filt_q.valid};
+      scl_q        <= scl;
+      sda_q        <= sda;
+      scl_ok_q     <= scl_ok;
+      sda_ok_q     <= sda_ok;
     end
   end
 
-  assign scl = scl_filt_q;
-  assign sda = sda_dly_q[SDA_LAG-1];
+  assign scl    = scl_filt_q.level;
+  assign scl_ok = scl_filt_q.valid;
+  assign sda    = sda_dly_q[SDA_LAG-1];
+  assign sda_ok = sda_ok_dly_q[SDA_LAG-1];
 
+  // Edges between two cycles with the level taken; the first level is no edge.
   logic rise;
   logic fall;
-  logic start_c;
-  logic stop_c;
-  assign rise    = scl && !scl_q;
-  assign fall    = !scl && scl_q;
-  assign start_c = scl && scl_q && sda_q && !sda;
-  assign stop_c  = scl && scl_q && !sda_q && sda;
+  logic sda_edge_scl_high;
+  assign rise = scl_ok_q && scl && !scl_q;
+  assign fall = scl_ok_q && !scl && scl_q;
+  assign sda_edge_scl_high = sda_ok_q && sda != sda_q && scl_ok_q && scl && scl_q;
+
+  // START / STOP: the SDA edge waits COND_HOLD cycles of SCL high and takes effect on the last;
+  // an SCL fall in them makes it a data change; a second SDA edge in them makes the first take
+  // effect at once and waits its own COND_HOLD.
+  logic                 cond_pend_q;
+  logic                 cond_start_q;  // SDA fell: a START
+  logic [HOLD_BITS-1:0] cond_cnt_q;  // SCL-high cycles after the edge, less one
+  logic [          2:0] since_due_q;  // cycles since a condition was confirmed, saturating
+  logic                 cond_due;
+  logic                 cond_cut;
+  logic                 cond_take;
+  logic                 start_c;
+  logic                 stop_c;
+  assign cond_due  = cond_pend_q && scl && cond_cnt_q == HOLD_BITS'(COND_HOLD - 1);
+  assign cond_cut  = cond_pend_q && fall;
+  assign cond_take = cond_pend_q && (cond_due || sda_edge_scl_high);
+  assign start_c   = cond_take && cond_start_q;
+  assign stop_c    = cond_take && !cond_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cond_pend_q  <= 1'b0;
+      cond_start_q <= 1'b0;
+      cond_cnt_q   <= '0;
+      since_due_q  <= '1;
+    end else begin
+      if (sda_edge_scl_high) begin
+        cond_pend_q  <= 1'b1;
+        cond_start_q <= !sda;
+        cond_cnt_q   <= '0;
+      end else if (cond_due || cond_cut) begin
+        cond_pend_q <= 1'b0;
+      end else if (cond_pend_q) begin
+        cond_cnt_q <= cond_cnt_q + 1'b1;
+      end
+      if (cond_due) since_due_q <= 3'd1;
+      else if (since_due_q != '1) since_due_q <= since_due_q + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------- DUT outputs, DUT_LAG late
   typedef struct packed {
@@ -576,6 +644,29 @@ module trl_i2c_checker
     end
   end
 
+  function automatic string cond_name(input logic start);
+    if (start) return "repeated START";
+    return "STOP";
+  endfunction
+
+  function automatic string cond_note();
+    string kind;
+    if (!cond_pend_q) return "";
+    kind = "STOP";
+    if (cond_start_q) kind = "START";
+    return $sformatf(
+        " (a %s waits its SCL-high cycles, %0d of %0d so far)", kind, cond_cnt_q, COND_HOLD
+    );
+  endfunction
+
+  // Out of reset the target waits for a START (Slow control, line conditioning).
+  logic joined_q;  // a START taken since reset
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) joined_q <= 1'b0;
+    else if (start_c) joined_q <= 1'b1;
+  end
+
   // ================================================================ register-bus requests
   // Every byte 3 of our write: exactly one write request at the pointer with {d3, d2, d1, d0},
   // answered before the ACK slot is sampled. A word the target reported upset may be dropped
@@ -717,17 +808,20 @@ module trl_i2c_checker
       experr_q && experr_age_q == 8'(ERR_WAIT) |-> v.err_valid)
   else
     $error(
-        "no %02h report at %04h within %0d cycles of the %s",
+        "no %02h report at %04h within %0d cycles of the %s taking effect",
         experr_code_q,
         experr_addr_q,
         ERR_WAIT,
-        experr_code_q == ERR_PARTIAL_RSTART ? "repeated START" : "STOP"
+        cond_name(
+            experr_code_q == ERR_PARTIAL_RSTART
+        )
     );
 
   // a cut inside byte 0 (or after a whole word) records nothing
   a_err_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) v.err_valid && !v.wdog_trip |-> experr_q)
-  else $error("error report %02h at %04h with no partial word", v.err_code, v.err_addr);
+  else
+    $error("error report %02h at %04h with no partial word%s", v.err_code, v.err_addr, cond_note());
 
   // byte 3 cut before its ACK slot: the word is not sent (its request follows the ACK slot's
   // SCL fall), and one after the cut is stray (a_req_stray)
@@ -853,6 +947,38 @@ module trl_i2c_checker
       !scl && prev_drv_q && !slot_drv_q && oe_q && !v.oe);
   c_hold_high :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fall && oe_q);
+
+  // ================================================================ line conditioning
+  // A transfer under way when reset ends is not joined: no SDA drive before the first START
+  // (a request or report there fails a_req_stray or a_err_expected).
+  a_no_drive_unjoined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !joined_q |-> !v.oe)
+  else $error("SDA pulled before the first START after reset (a transfer not joined)");
+
+  // An SCL fall within DUT_LAG cycles of a condition's last SCL-high cycle has no single answer
+  // (the DUT's filters may be a cycle off this one's): such stimulus fails here, not silently.
+  a_cond_decidable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fall |-> !(cond_pend_q && cond_cnt_q >= HOLD_BITS'(COND_HOLD - 1 - DUT_LAG)) &&
+          since_due_q > 3'(DUT_LAG))
+  else
+    $error(
+        "SCL fell %0d cycles after an SDA edge with SCL high: too close to %0d to decide",
+        cond_pend_q ? 32'(cond_cnt_q) + 1 : COND_HOLD + 32'(since_due_q),
+        COND_HOLD
+    );
+
+  c_first_level_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (scl_ok && !scl_ok_q && !scl) || (sda_ok && !sda_ok_q && !sda));
+  c_unjoined_clock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !joined_q && fall);
+  c_start_confirmed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cond_due && cond_start_q);
+  c_stop_confirmed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cond_due && !cond_start_q);
+  c_cond_cut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cond_cut);
 
   // ================================================================ watchdog
   a_wdog_trip_due :
