@@ -184,8 +184,9 @@ module trl_i2c_checker
     return n;
   endfunction
 
-  logic  [SYNC_STAGES-1:0] scl_sync_q;  // no reset: it samples the lines through reset
+  logic  [SYNC_STAGES-1:0] scl_sync_q;
   logic  [SYNC_STAGES-1:0] sda_sync_q;
+  logic  [SYNC_STAGES-1:0] sync_fill_q;  // synchronizer stages holding samples taken out of reset
   filt_t                   scl_filt_q;
   filt_t                   sda_filt_q;
   logic  [    SDA_LAG-1:0] sda_dly_q;
@@ -206,6 +207,7 @@ module trl_i2c_checker
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      sync_fill_q  <= '0;
       scl_filt_q   <= '0;
       sda_filt_q   <= '0;
       sda_dly_q    <= '0;
@@ -215,8 +217,11 @@ module trl_i2c_checker
       scl_ok_q     <= 1'b0;
       sda_ok_q     <= 1'b0;
     end else begin
-      scl_filt_q   <= filter_step(scl_filt_q, scl_sync_q[SYNC_STAGES-1]);
-      sda_filt_q   <= filter_step(sda_filt_q, sda_sync_q[SYNC_STAGES-1]);
+      sync_fill_q <= {sync_fill_q[SYNC_STAGES-2:0], 1'b1};
+      if (sync_fill_q[SYNC_STAGES-1]) begin
+        scl_filt_q <= filter_step(scl_filt_q, scl_sync_q[SYNC_STAGES-1]);
+        sda_filt_q <= filter_step(sda_filt_q, sda_sync_q[SYNC_STAGES-1]);
+      end
       sda_dly_q    <= {sda_dly_q[SDA_LAG-2:0], sda_filt_q.level};
       sda_ok_dly_q <= {sda_ok_dly_q[SDA_LAG-2:0], sda_filt_q.valid};
       scl_q        <= scl;
