@@ -21,8 +21,9 @@ module trl_i2c_target
   localparam int unsigned SPIKE_SAMPLES = 24;  // 60 ns; a 50 ns spike is at most 21 samples
   localparam int unsigned SDA_DELAY = 4;  // SDA seen 10 ns behind SCL
   // An SDA edge with SCL high is START or STOP once SCL has stayed high this long after it: a
-  // zero-hold SDA change on a slow or ringing SCL fall is data (the internal SDA hold, 160 ns).
-  localparam int unsigned COND_HOLD = 64;
+  // zero-hold SDA change on a ringing SCL fall is data (the internal SDA hold, about 130 ns at
+  // the pins), and a 50 ns spike just after a START at tHD;STA 260 ns leaves the START.
+  localparam int unsigned COND_HOLD = 48;
   localparam int unsigned COND_CNT_BITS = $clog2(COND_HOLD);
   localparam logic [COND_CNT_BITS-1:0] COND_LAST = COND_CNT_BITS'(COND_HOLD - 1);
   localparam int unsigned BYTE_BITS = 8;

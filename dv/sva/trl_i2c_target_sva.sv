@@ -35,7 +35,7 @@ module trl_i2c_target_sva
     input logic [              7:0] err_code_i
 );
   localparam logic [REG_ADDR_BITS-1:0] WORD_STEP = REG_ADDR_BITS'(DATA_BITS / 8);
-  localparam int unsigned COND_HOLD = 64;  // cycles of SCL high after a START or STOP edge
+  localparam int unsigned COND_HOLD = 48;  // cycles of SCL high after a START or STOP edge
   localparam int unsigned AGE_MAX = 2 * COND_HOLD;
 
   // The last SDA edge (Slow control, Line conditioning): whether it came with SCL high and not
@@ -73,13 +73,13 @@ module trl_i2c_target_sva
     end
   end
 
-  // A condition only for an SDA edge seen with SCL high, on the 64th cycle of SCL high after it
+  // A condition only for an SDA edge seen with SCL high, on the COND_HOLD-th cycle of SCL high after it
   // (an SCL fall in that cycle ends the hold too late), or at once on a second SDA edge; never
   // after an SCL fall in the window, and once.
   a_cond_after_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cond |-> cond_open && ((last_age_q == COND_HOLD) || edge_high));
-  a_cond_on_64th :
+  a_cond_on_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cond_open && (last_age_q == COND_HOLD) |-> cond);
   a_cond_on_second_edge :
