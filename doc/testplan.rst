@@ -29,9 +29,13 @@ I2C controller      ``tb_i2c_ctrl`` (shared with ``unit_i2c``) on ``i2c_scl_i``,
                     0..2.5 ns; zero data hold (SDA changes to a random value at the SCL fall);
                     50 ns spikes on both lines in a share of the windows the test sets; START,
                     repeated START, STOP, bytes with ACK, auto-increment blocks, partial words,
-                    a byte cut by STOP or repeated START after n bits, held SCL. Checks: the
-                    target pulls SDA only in its slots and never changes it while SCL is
-                    high, data valid within 450 ns, SDA released outside a transfer.
+                    a byte cut by STOP or repeated START after n bits, held SCL; a ringing SCL
+                    fall (back high 8..40 ns from 5..15 ns after it, SDA changed on the fall
+                    itself), on every fall or on a chosen one; a read from another device, the
+                    bench playing it, with one phase held for a reset. Checks: the target
+                    pulls SDA only in its slots and never changes it while SCL is high (the
+                    ring is the controller's), data valid within 450 ns, SDA released outside
+                    a transfer.
                     ``i2c_addr_i`` strapped to an address drawn per seed (0x08..0x77)
 register path       per test (table below). I2C: an untimed ``reg_write`` / ``reg_read`` is one
                     transfer on the pins ([W ptr][4 bytes], [W ptr] rSTART [R][4 bytes]),
@@ -696,6 +700,35 @@ i2c_cut        small  a byte counts once its ACK slot opens: write words cut by 
 The trl_i2c unit bench runs the same 40 cuts against its own bookkeeping as its part ``cut``
 (``+test=cut``, a run of its own beside ``all`` for each seed of ``make unit_i2c``).
 
+Line conditioning
+-----------------
+
+=================  =====  ========================================================================
+test               build  covers
+=================  =====  ========================================================================
+i2c_reset_foreign  small  a read from another device (the bench playing it) whose data bytes spell
+                          [own address W] [0x0008] [0x03A55A01]: ``rst_ni`` low 4, 8, 12 cycles
+                          at 20, 35, 50 cycles into the device's ACK slot (SCL high 100 cycles
+                          more, SDA low), then in address bit 7, data bit 7, a controller ACK, the
+                          final NACK, a data bit's SCL-low phase and two drawn slots: 15 cases.
+                          ``i2c_sda_oe_o`` 0 throughout, no register-bus request; the model reset
+                          on the reset's cycle, banks loaded and the block locked again during
+                          the transfer, every frame after against the model; CTRL reads 0 by
+                          backdoor and through the pins
+i2c_scl_ring       small  zero hold on a ringing SCL fall (back high 8..40 ns from 5..15 ns after
+                          it, drawn per fall): CTRL written 0x00000025 with the ring on the fall
+                          where bit 2 of byte 0 rises (ACKed, CTRL reads 1); a TEST_PATTERN word
+                          holding 0x12345679 read with the ring on the controller's ACK of byte 0
+                          (SDA falls; 0x02345679 on the pins); 20 random configuration writes and
+                          reads through the pins with every fall ringing, 50 ns spikes in 30 % of
+                          the windows for the second half; every answer against the model
+=================  =====  ========================================================================
+
+The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, broken and random
+parts with every fall ringing) and ``reset_foreign`` (the 15 resets, each followed by a read and a
+write of the word at 0x0008; across each reset at most the SCL edge still in the filter is lost
+and none is made) are runs of their own for each seed of ``make unit_i2c``.
+
 Refused context-window reads
 ----------------------------
 
@@ -731,6 +764,8 @@ test                                       path        why
 i2c_*                                      I2C         the pins are the subject; sweep by backdoor
 i2c_cover, i2c_wdog_high                   I2C,        the transfers under test on the pins, the
                                            backdoor    set-up and checks by backdoor: cost
+i2c_reset_foreign, i2c_scl_ring            I2C,        the transfers under test on the pins,
+                                           backdoor    set-up and read-backs by backdoor
 smoke                                      I2C small,  no access but the sweep: the bus engine
                                            backdoor    drives reg_bus, the monitor sees nothing
                                            large

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 // I2C controller BFM at the Fast-mode Plus limits (zero data hold, minimum setup, tLOW and tHIGH
-// at their minima, optional 50 ns spikes on both lines), shared by the unit and top-level benches.
+// at their minima, optional 50 ns spikes on both lines and a ringing SCL fall), shared by the unit
+// and top-level benches; it can also play another target on the bus.
 /* verilator lint_off ZERODLY */  // run-time delays; a spike offset may be 0, so #0 scheduling is wanted
 // Tasks not inlined: inlined, every transfer in a bench test carried its own copy of every bit
 // slot (tens of MB of C++). They use the module's variables, hence IMPURE.
@@ -30,6 +31,11 @@ module tb_i2c_ctrl (
   localparam realtime LOW_SPIKE_SCL = 150.0;
   localparam realtime LOW_SPIKE_SDA = 250.0;
   localparam realtime HIGH_SPIKE = 100.0;
+  // ring of an SCL fall: back high for RING_WIDTH_MIN..MAX, starting RING_DELAY_MIN..MAX after it
+  localparam realtime RING_DELAY_MIN = 5.0;
+  localparam realtime RING_DELAY_MAX = 15.0;
+  localparam realtime RING_WIDTH_MIN = 8.0;
+  localparam realtime RING_WIDTH_MAX = 40.0;
 
   // timing categories of the target's SDA changes (argument cat of bit_slot)
   localparam int CAT_ACK = 0;  // ACK of an address, pointer or data byte 0..2
@@ -46,6 +52,15 @@ module tb_i2c_ctrl (
   bit hold_en = 0;  // hold point on the last bit of every written word
   bit checks_on = 0;  // protocol checks on the target's SDA (off during reset)
   bit wdog_window = 0;  // the target may release SDA while SCL is high (watchdog)
+  // A ringing fall (every fall with ring_on, or the fall numbered ring_fall) rings once, and the
+  // controller's SDA takes the slot's value on the fall itself (zero hold on the ring).
+  bit ring_on = 0;
+  int ring_fall = -1;
+  // The slot opened by fall pause_fall keeps SCL high (low with pause_low) for pause_cycles core
+  // cycles, in_pause set meanwhile: the bench places a reset there.
+  int pause_fall = -1;
+  bit pause_low = 0;
+  int pause_cycles = 0;
 
   // ---------------------------------------------------------------- results
   int errors = 0;
@@ -56,6 +71,10 @@ module tb_i2c_ctrl (
   int cur_word_ptr = 0;  // pointer of the word being written
   bit busy = 0;  // inside a transfer (START to STOP)
   int n_conds = 0;  // STOP and repeated START conditions driven (SDA edge with SCL high)
+  int n_falls = 0;  // SCL falls of the controller
+  int n_rings = 0;
+  int ring_sda_edge = 0;  // SDA at the last ringing fall of a bit slot: 1 rose, -1 fell, 0 kept
+  bit in_pause = 0;
   realtime tvd_max[CAT_COUNT];
   realtime tvd_min[CAT_COUNT];
   int tvd_n[CAT_COUNT];
@@ -63,11 +82,12 @@ module tb_i2c_ctrl (
   logic scl_ctl = 1'b1;  // controller's open-drain outputs, 1 released
   logic sda_ctl = 1'b1;
   logic scl_spike = 1'b0;
+  logic scl_ring = 1'b0;  // the ring is on the line only: scl_ctl stays low, so the checks hold
   logic sda_spike = 1'b0;
   bit drive_allowed = 0;  // the target may pull SDA in the present slot
   realtime oe_changed_at = 0;
 
-  assign scl_o = scl_ctl ^ scl_spike;
+  assign scl_o = (scl_ctl | scl_ring) ^ scl_spike;
   assign sda_o = (sda_ctl && !sda_oe_i) ^ sda_spike;
 
   initial begin
@@ -133,6 +153,11 @@ module tb_i2c_ctrl (
     #(T_CLK - phase_ofs);
   endtask
 
+  // A time in lo..hi, in 1 ps steps.
+  function automatic realtime rnd_ns(input realtime lo, input realtime hi);
+    return lo + real'(rnd(int'((hi - lo) * 1000.0) + 1)) / 1000.0;
+  endfunction
+
   // Up to one core clock on top of a limit, so the edges walk over the sampling phase.
   function automatic realtime jitter();
     return jitter_on ? real'(rnd(2500)) / 1000.0 : 0.0;
@@ -141,6 +166,37 @@ module tb_i2c_ctrl (
   function automatic bit spike_now();
     return rnd(100) < spike_pct;
   endfunction
+
+  // Numbers the SCL fall being made; 1 if it rings.
+  function automatic bit fall_rings();
+    bit rings;
+    rings = ring_on || n_falls == ring_fall;
+    n_falls++;
+    return rings;
+  endfunction
+
+  // The ring after an SCL fall just made; spent: its time from the fall, part of the low phase.
+  task automatic ring(output realtime spent);
+    /*verilator no_inline_task*/
+    realtime delay;
+    realtime width;
+    delay = rnd_ns(RING_DELAY_MIN, RING_DELAY_MAX);
+    width = rnd_ns(RING_WIDTH_MIN, RING_WIDTH_MAX);
+    #(delay);
+    scl_ring = 1'b1;
+    #(width);
+    scl_ring = 1'b0;
+    n_rings++;
+    spent = delay + width;
+  endtask
+
+  // SCL held in the present phase for pause_cycles core cycles.
+  task automatic pause();
+    /*verilator no_inline_task*/
+    in_pause = 1;
+    repeat (pause_cycles) @(posedge clk_i);
+    in_pause = 0;
+  endtask
 
   // Stretch of the controller's own low time: SCL rises T_EDGE_OFS after the first core clock
   // edge with hold_i low (the bench decides on its negedge, from at_hold_o).
@@ -158,20 +214,35 @@ module tb_i2c_ctrl (
   endtask
 
   // One SCL clock, entered and left with SCL high. The controller changes SDA at the fall (zero
-  // hold, to a random value) and sets the bit tSU;DAT before the rise. seen: SDA at the rise.
-  // hold_low: return with SCL low (watchdog); at_hold: the hold point before the rise.
+  // hold, to a random value, or to the bit on a ringing fall) and sets the bit tSU;DAT before the
+  // rise. seen: SDA at the rise. hold_low: return with SCL low (watchdog); at_hold: the hold point
+  // before the rise.
   task automatic bit_slot(input bit value, input bit ctl_drives, input int cat, output bit seen,
                           input bit hold_low = 0, input bit at_hold = 0);
     /*verilator no_inline_task*/
     realtime t_fall;
+    realtime ring_ns;
     bit oe_at_fall;
+    bit sda_before;
+    bit rings;
+    bit paused;
     oe_at_fall = sda_oe_i;
+    sda_before = sda_ctl && !sda_oe_i;
+    paused = n_falls == pause_fall;
+    rings = fall_rings();
     scl_ctl = 1'b0;
     t_fall = $realtime;
     drive_allowed = !ctl_drives;
-    sda_ctl = ctl_drives ? 1'(rnd(2)) : 1'b1;
+    sda_ctl = !ctl_drives ? 1'b1 : rings ? value : 1'(rnd(2));
+    ring_ns = 0.0;
+    if (rings) begin
+      // the target still pulls until it sees the fall
+      ring_sda_edge = (sda_ctl && !sda_oe_i) == sda_before ? 0 : sda_before ? -1 : 1;
+      ring(ring_ns);
+    end
     if (hold_low) return;
-    #(LOW_SPIKE_SCL);
+    if (paused && pause_low) pause();
+    #(LOW_SPIKE_SCL - ring_ns);
     if (spike_now()) spike(1'b0);
     else #(T_SPIKE + T_CLK);
     #(LOW_SPIKE_SDA - LOW_SPIKE_SCL - T_SPIKE - T_CLK);
@@ -193,10 +264,14 @@ module tb_i2c_ctrl (
           fail($sformatf("target data valid %0.1f ns after the SCL fall", oe_changed_at - t_fall));
       end
     end
-    #(HIGH_SPIKE);
-    if (spike_now()) spike(rnd(2) == 1);
-    else #(T_SPIKE + T_CLK);
-    #(T_HIGH - HIGH_SPIKE - T_SPIKE - T_CLK + jitter());
+    if (paused && !pause_low) begin
+      pause();
+    end else begin
+      #(HIGH_SPIKE);
+      if (spike_now()) spike(rnd(2) == 1);
+      else #(T_SPIKE + T_CLK);
+      #(T_HIGH - HIGH_SPIKE - T_SPIKE - T_CLK + jitter());
+    end
     if (checks_on && sda_o != seen) fail("SDA changed while SCL was high");
   endtask
 
@@ -210,10 +285,15 @@ module tb_i2c_ctrl (
   // From SCL high after an ACK slot.
   task automatic rstart_cond();
     /*verilator no_inline_task*/
+    realtime ring_ns;
+    bit rings;
+    rings = fall_rings();
     scl_ctl = 1'b0;
     drive_allowed = 0;
     sda_ctl = 1'b1;
-    #(T_LOW + jitter());
+    ring_ns = 0.0;
+    if (rings) ring(ring_ns);
+    #(T_LOW - ring_ns + jitter());
     scl_ctl = 1'b1;
     #(T_SU_STA + jitter());
     sda_ctl = 1'b0;
@@ -224,10 +304,15 @@ module tb_i2c_ctrl (
   // STOP, then the bus-free time, with a spike on each line while idle.
   task automatic stop_cond();
     /*verilator no_inline_task*/
+    realtime ring_ns;
+    bit rings;
+    rings = fall_rings();
     scl_ctl = 1'b0;
     drive_allowed = 0;
     sda_ctl = 1'b0;
-    #(T_LOW + jitter());
+    ring_ns = 0.0;
+    if (rings) ring(ring_ns);
+    #(T_LOW - ring_ns + jitter());
     scl_ctl = 1'b1;
     #(T_SU_STO + jitter());
     sda_ctl = 1'b1;
@@ -391,6 +476,26 @@ module tb_i2c_ctrl (
     drive_allowed = 0;
     for (int i = 0; i < n; i++) begin
       for (int j = 0; j < 9; j++) bit_slot(1'(rnd(2)), 1'b1, CAT_ACK, seen);
+    end
+    stop_cond();
+  endtask
+
+  // A read from another device, the bench playing that device: START, its address with R, its ACK
+  // (SDA low in the ninth clock), its data bytes, each ACKed by the controller but the last
+  // (NACK), STOP. Every slot is the controller's side, so the checks flag any pull by the target.
+  // Falls from the first: 0..7 address bits, 8 the device's ACK, 9 + 9 k .. 16 + 9 k the bits of
+  // byte k (most significant first), 17 + 9 k its ACK, 9 + 9 n the STOP's.
+  task automatic other_read_txn(input logic [6:0] other, input logic [7:0] data[$]);
+    /*verilator no_inline_task*/
+    bit seen;
+    logic [7:0] a;
+    a = {other, 1'b1};
+    start_cond();
+    for (int i = 7; i >= 0; i--) bit_slot(a[i], 1'b1, CAT_ACK, seen);
+    bit_slot(1'b0, 1'b1, CAT_ACK, seen);
+    foreach (data[k]) begin
+      for (int i = 7; i >= 0; i--) bit_slot(data[k][i], 1'b1, CAT_ACK, seen);
+      bit_slot(k == data.size() - 1, 1'b1, CAT_ACK, seen);
     end
     stop_cond();
   endtask

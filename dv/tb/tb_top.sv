@@ -1301,6 +1301,7 @@ module tb_top;
   `include "tb_cover_regs.svh"
   `include "tb_tests_pack.svh"
   `include "tb_tests_i2c.svh"
+  `include "tb_tests_i2c_line.svh"
   `include "tb_upset_regs.svh"
   `include "tb_tests_closure_a.svh"
   `include "tb_tests_pack_resync.svh"
@@ -1364,6 +1365,7 @@ module tb_top;
     if (test_name == "reset_upset") run_reset_upset();  // in tb_tests_rst.svh
     else if (test_name == "fairness_share") run_fairness_share();  // in tb_tests_pack.svh
     else if (i2c_test_known(test_name)) run_i2c_test(test_name);  // in tb_tests_i2c.svh
+    else if (i2c_line_test_known(test_name)) run_i2c_line_test(test_name);  // in tb_tests_i2c_line.svh
     else if (test_name == "regs_upset") run_regs_upset();  // in tb_upset_regs.svh
     else if (closure_a_test_known(test_name)) run_closure_a_test(test_name);
     else if (test_name == "clear_upset") run_clear_upset();  // in tb_upset_regs.svh

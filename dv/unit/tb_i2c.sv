@@ -1,6 +1,7 @@
 // trl_i2c_target unit bench: the shared Fast-mode Plus controller (tb_i2c_ctrl) and a register-bus
 // responder that refuses some addresses; expected values from the bench's own bookkeeping.
-// +seed=<n> (1), +test=<name> (all: every part but cut), +spike_pct=<0..100> (30), +txns=<n> (60).
+// +seed=<n> (1), +test=<name> (all: every part but cut, ring and reset_foreign), +spike_pct=<0..100>
+// (30), +txns=<n> (60).
 module tb_i2c;
   import trl_pkg::*;
 
@@ -86,6 +87,8 @@ module tb_i2c;
   int n_mismatch = 0;
   int n_reqs = 0;
   int n_scl_edges_seen = 0;  // filtered SCL edges inside the target
+  int n_scl_edges_lost = 0;  // controller edges still in the filter at a reset
+  int n_resets = 0;  // test_reset_foreign cases
   int wdog_latency_min = 0;
   int wdog_latency_max = 0;
 
@@ -698,6 +701,126 @@ module tb_i2c;
     end
   endtask
 
+  // Zero-hold SDA changes on ringing SCL falls (Slow control, Line conditioning: an SDA change is
+  // data when SCL falls within the START/STOP window after it). Byte 0 = 0x25 of a word: bit 2 rises on a ringing
+  // fall; a read of a word with byte 0 = 0x79: the controller's ACK of byte 0 pulls SDA on a
+  // ringing fall; then the basic, partial, broken and random parts with every fall ringing.
+  task automatic test_ring();
+    /*verilator no_inline_task*/
+    int p;
+    int rings_before;
+    p = 4 * rnd(64);
+    // falls of the write: 0..26 address and pointer, 27 + 7 - i bit i of data byte 0
+    u_ctrl.ring_fall = u_ctrl.n_falls + 27 + 7 - 2;
+    write_txn(p, {8'h25, 8'h00, 8'h00, 8'h00});
+    if (u_ctrl.ring_sda_edge != 1) fail("ring case: SDA did not rise on the ringing fall");
+    point_rstart(p);
+    read_txn(4, 1);
+    settle("ring on a rising data bit");
+    p = 4 * rnd(64);
+    write_txn(p, {8'h79, 8'h56, 8'h34, 8'h12});
+    // falls: 0..26 address and pointer, 27 repeated START, 28..36 address R, 37..44 byte 0, 45 its ACK
+    u_ctrl.ring_fall = u_ctrl.n_falls + 45;
+    point_rstart(p);
+    read_txn(4, 1);
+    if (u_ctrl.ring_sda_edge != -1) fail("ring case: SDA did not fall on the ringing fall");
+    settle("ring on the ACK of read byte 0");
+    u_ctrl.ring_fall = -1;
+    rings_before = u_ctrl.n_rings;
+    u_ctrl.ring_on = 1;
+    test_basic();
+    test_partial();
+    test_broken();
+    test_random();
+    u_ctrl.ring_on = 0;
+    if (u_ctrl.n_rings - rings_before < 1000)
+      fail($sformatf("%0d ringing falls with every fall ringing", u_ctrl.n_rings - rings_before));
+  endtask
+
+  // rst_ni low for n_low cycles, offset cycles into the controller's held phase.
+  task automatic reset_in_pause(input int offset, input int n_low);
+    /*verilator no_inline_task*/
+    int lost;
+    while (!u_ctrl.in_pause) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (n_low) @(posedge clk);
+    rst_n <= 1'b1;
+    // the filters have taken the lines' levels (24 samples) before the held phase ends
+    repeat (60) @(posedge clk);
+    // at most the edge still in the filter at the reset is lost; out of reset there is none
+    lost = u_ctrl.n_scl_edges - n_scl_edges_seen - n_scl_edges_lost;
+    if (lost < 0 || lost > 1) fail($sformatf("%0d SCL edges lost over a reset", lost));
+    n_scl_edges_lost += lost;
+  endtask
+
+  // A read from another device (the bench playing it) whose data bytes spell [own address W]
+  // [pointer 0x0008] [word 0x03A55A01], with a reset in the slot opened by fall number fall of
+  // that transfer (other_read_txn), in its SCL-high phase or its low one: the target stays off
+  // SDA, makes no request and no report (Slow control, Line conditioning); then a read of the word
+  // and a write to it work.
+  task automatic reset_foreign_case(input int fall, input bit low, input int offset,
+                                    input int n_low);
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [7:0] own_w;
+    bit done;
+    int n_oe;
+    own_w = {own_addr, 1'b0};
+    data = {own_w, 8'h00, 8'h08, 8'h01, 8'h5A, 8'hA5, 8'h03};
+    u_ctrl.pause_fall = u_ctrl.n_falls + fall;
+    u_ctrl.pause_low = low;
+    u_ctrl.pause_cycles = offset + n_low + 100;
+    done = 0;
+    n_oe = 0;
+    fork
+      begin
+        u_ctrl.other_read_txn(other_addr(), data);
+        done = 1;
+      end
+      reset_in_pause(offset, n_low);
+      while (!done) begin
+        @(posedge clk);
+        if (sda_oe !== 1'b0) n_oe++;
+      end
+    join
+    u_ctrl.pause_fall = -1;
+    if (n_oe != 0)
+      fail($sformatf(
+           "reset at fall %0d (%s phase) +%0d cycles, %0d low: i2c_sda_oe_o 1 for %0d cycles in another device's transfer",
+           fall,
+           low ? "low" : "high",
+           offset,
+           n_low,
+           n_oe
+           ));
+    settle($sformatf("reset in another device's transfer, fall %0d", fall));
+    point_rstart(16'h0008);
+    read_txn(4, 1);
+    write_txn(16'h0008, {8'(rnd(256)), 8'(rnd(256)), 8'(rnd(256)), 8'(rnd(256))});
+    point_rstart(16'h0008);
+    read_txn(4, 1);
+    settle("after a reset in another device's transfer");
+    n_resets++;
+  endtask
+
+  // In the device's ACK slot (SCL high, SDA low) at 20, 35, 50 cycles for 4, 8, 12 cycles; then
+  // elsewhere in the transfer: address bit 7, data bit 7, a controller ACK and the final NACK (SCL
+  // high), a data bit's SCL-low phase, and two drawn places.
+  task automatic test_reset_foreign();
+    /*verilator no_inline_task*/
+    int offsets[3] = '{20, 35, 50};
+    int lengths[3] = '{4, 8, 12};
+    foreach (offsets[i]) foreach (lengths[j]) reset_foreign_case(8, 0, offsets[i], lengths[j]);
+    reset_foreign_case(0, 0, 20 + rnd(31), 4 + rnd(9));
+    reset_foreign_case(9, 0, 20 + rnd(31), 4 + rnd(9));
+    reset_foreign_case(17 + 9 * 2, 0, 20 + rnd(31), 4 + rnd(9));
+    reset_foreign_case(17 + 9 * 6, 0, 20 + rnd(31), 4 + rnd(9));
+    reset_foreign_case(9 + 9 * 3 + 2, 1, 20 + rnd(31), 4 + rnd(9));
+    for (int k = 0; k < 2; k++)
+      reset_foreign_case(rnd(9 + 9 * 7), rnd(2), 20 + rnd(31), 4 + rnd(9));
+  endtask
+
   task automatic test_random();
     /*verilator no_inline_task*/
     logic [7:0] data[$];
@@ -757,6 +880,8 @@ module tb_i2c;
     if (test_name == "all" || test_name == "watchdog") test_watchdog();
     if (test_name == "all" || test_name == "broken") test_broken();
     if (test_name == "cut") test_cut();  // a run of its own (dv/unit/i2c.mk)
+    if (test_name == "ring") test_ring();
+    if (test_name == "reset_foreign") test_reset_foreign();
 
     // the responder's store equals the BFM's expectation
     foreach (exp_mem[a]) begin
@@ -769,10 +894,11 @@ module tb_i2c;
     if (n_upsets == 0 && n_mismatch != 0) fail($sformatf("%0d mismatch cycles", n_mismatch));
     if (n_upsets != 0 && n_mismatch < n_upsets)
       fail($sformatf("%0d mismatch cycles for %0d upsets", n_mismatch, n_upsets));
-    if (n_scl_edges_seen != u_ctrl.n_scl_edges)
+    if (n_scl_edges_seen + n_scl_edges_lost != u_ctrl.n_scl_edges)
       fail($sformatf(
-           "filter passed %0d SCL edges, the controller made %0d",
+           "filter passed %0d SCL edges (%0d lost at resets), the controller made %0d",
            n_scl_edges_seen,
+           n_scl_edges_lost,
            u_ctrl.n_scl_edges
            ));
     errors += u_ctrl.errors;  // the controller's protocol and timing checks
@@ -780,10 +906,10 @@ module tb_i2c;
     $display("tb_i2c timing (ns, min/max over n): %s; watchdog %0d..%0d cycles",
              u_ctrl.timing_report(), wdog_latency_min, wdog_latency_max);
     $display(
-        "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d cuts=%0d ignored=%0d requests=%0d spikes=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
-        seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial, n_cuts,
-        n_ignored, n_reqs, u_ctrl.n_spikes, n_upsets, n_mismatch, u_ctrl.n_scl_edges, errors,
-        (errors == 0) ? "PASS" : "FAIL");
+        "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d cuts=%0d ignored=%0d requests=%0d spikes=%0d rings=%0d resets=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
+        seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial,
+        n_cuts, n_ignored, n_reqs, u_ctrl.n_spikes, u_ctrl.n_rings, n_resets, n_upsets, n_mismatch,
+        u_ctrl.n_scl_edges, errors, (errors == 0) ? "PASS" : "FAIL");
     if (errors != 0) $fatal(1, "tb_i2c: %0d errors", errors);
     $finish;
   end
