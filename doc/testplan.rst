@@ -710,7 +710,7 @@ i2c_reset_foreign  small  a read from another device (the bench playing it) whos
                           [own address W] [0x0008] [0x03A55A01]: ``rst_ni`` low 4, 8, 12 cycles
                           at 20, 35, 50 cycles into the device's ACK slot (SCL high 100 cycles
                           more, SDA low), then in address bit 7, data bit 7, a controller ACK, the
-                          final NACK, a data bit's SCL-low phase and two drawn slots: 15 cases.
+                          final NACK, a data bit's SCL-low phase and two drawn slots: 16 cases.
                           ``i2c_sda_oe_o`` 0 throughout, no register-bus request; the model reset
                           on the reset's cycle, banks loaded and the block locked again during
                           the transfer, every frame after against the model; CTRL reads 0 by
@@ -725,7 +725,7 @@ i2c_scl_ring       small  zero hold on a ringing SCL fall (back high 8..40 ns fr
 =================  =====  ========================================================================
 
 The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, broken and random
-parts with every fall ringing) and ``reset_foreign`` (the 15 resets, each followed by a read and a
+parts with every fall ringing) and ``reset_foreign`` (the 16 resets, each followed by a read and a
 write of the word at 0x0008; across each reset at most the SCL edge still in the filter is lost
 and none is made) are runs of their own for each seed of ``make unit_i2c``.
 
