@@ -32,10 +32,11 @@ I2C controller      ``tb_i2c_ctrl`` (shared with ``unit_i2c``) on ``i2c_scl_i``,
                     a byte cut by STOP or repeated START after n bits, held SCL; a ringing SCL
                     fall (back high 8..40 ns from 5..15 ns after it, SDA changed on the fall
                     itself), on every fall or on a chosen one; a read from another device, the
-                    bench playing it, with one phase held for a reset. Checks: the target
-                    pulls SDA only in its slots and never changes it while SCL is high (the
-                    ring is the controller's), data valid within 450 ns, SDA released outside
-                    a transfer.
+                    bench playing it, with one phase held for a reset; no START within tBUF
+                    after the target's reset (one just after it is not seen). Checks: the
+                    target pulls SDA only in its slots and never changes it while SCL is high
+                    (the ring is the controller's), data valid within 450 ns, SDA released
+                    outside a transfer.
                     ``i2c_addr_i`` strapped to an address drawn per seed (0x08..0x77)
 register path       per test (table below). I2C: an untimed ``reg_write`` / ``reg_read`` is one
                     transfer on the pins ([W ptr][4 bytes], [W ptr] rSTART [R][4 bytes]),

@@ -8,6 +8,7 @@
 /* verilator lint_off IMPURE */
 module tb_i2c_ctrl (
     input  logic clk_i,     // core clock: only for the SCL hold before the last bit of a word
+    input  logic rst_ni,    // the target's reset: a START waits tBUF after its release
     input  logic sda_oe_i,  // target pulls SDA
     input  logic hold_i,    // keep SCL low at the hold point
     output logic scl_o,     // SCL line
@@ -85,6 +86,7 @@ module tb_i2c_ctrl (
   logic scl_ring = 1'b0;  // the ring is on the line only: scl_ctl stays low, so the checks hold
   logic sda_spike = 1'b0;
   bit drive_allowed = 0;  // the target may pull SDA in the present slot
+  realtime free_at = 0;  // no START before (Slow control: one just after reset is not seen)
   realtime oe_changed_at = 0;
 
   assign scl_o = (scl_ctl | scl_ring) ^ scl_spike;
@@ -122,6 +124,8 @@ module tb_i2c_ctrl (
   end
 
   always @(scl_ctl) if (checks_on) n_scl_edges++;
+
+  always @(posedge rst_ni) free_at = $realtime + T_BUF;
 
   function automatic string timing_report();
     return $sformatf(
@@ -277,6 +281,7 @@ module tb_i2c_ctrl (
 
   task automatic start_cond();
     /*verilator no_inline_task*/
+    if ($realtime < free_at) #(free_at - $realtime);
     busy = 1;
     sda_ctl = 1'b0;
     #(T_HD_STA + jitter());

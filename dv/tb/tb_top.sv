@@ -60,6 +60,7 @@ module tb_top;
   // Fast-mode Plus controller on the pins; SDA is the wired AND of both sides.
   tb_i2c_ctrl u_i2c_ctrl (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .sda_oe_i (i2c_sda_oe),
       .hold_i   (i2c_hold),
       .scl_o    (i2c_scl),

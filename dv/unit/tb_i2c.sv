@@ -36,6 +36,7 @@ module tb_i2c;
 
   tb_i2c_ctrl u_ctrl (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .sda_oe_i (sda_oe),
       .hold_i   (1'b0),
       .scl_o    (scl_line),
