@@ -629,7 +629,7 @@ none for trl_regfile_cal, one of 48 fields per module).
 
    block (build) | size taken | cells | area um2 | util | WNS WC ps | TNS WC ps | WNS BC ps | TNS BC ps | hold WNS ps | DRC | routed | power WC mW | power BC mW | pJ per module and crossing, WC (modules) | commit | make target
    trl_fc (small) | whole | 1,315 | 171.1 | 43.5 % | +1107.2 | 0.0 | +1293.3 | 0.0 | +18.2 | 0 | yes | 0.146 | 0.230 | 0.91 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_fc``
-   trl_i2c_target (small) | unit of trl_i2c | 2,764 | 354.2 | 42.4 % | +1481.8 | 0.0 | +1748.2 | 0.0 | +17.3 | 0 | yes | 0.264 | 0.414 | 1.65 (4) | b3f326e | ``make pnr PNR_BLOCKS=small.trl_i2c_target``
+   trl_i2c_target (small) | unit of trl_i2c | 2,762 | 354.1 | 42.3 % | +1462.2 | 0.0 | +1731.4 | 0.0 | +18.8 | 0 | yes | 0.272 | 0.427 | 1.70 (4) | e886210 | ``make pnr PNR_BLOCKS=small.trl_i2c_target``
    trl_ctx_clear (small) | unit of trl_ctx | 626 | 75.2 | 42.6 % | +1035.6 | 0.0 | +1264.6 | 0.0 | +8.5 | 0 | yes | 0.060 | 0.094 | 0.37 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_ctx_clear``
    trl_pack_lane (small) | unit of trl_pack | 3,634 | 358.4 | 43.5 % | +1306.7 | 0.0 | +1672.2 | 0.0 | +12.2 | 0 | yes | 0.479 | 0.756 | 2.99 (4) | 1b446e5 | ``make pnr PNR_BLOCKS=small.trl_pack_lane``
    trl_health (small) | whole | 6,470 | 910.6 | 41.2 % | +882.3 | 0.0 | +1189.7 | 0.0 | +33.3 | 0 | yes | 0.790 | 1.250 | 4.94 (4) | 3472a6e | ``make pnr PNR_BLOCKS=small.trl_health``
@@ -745,8 +745,8 @@ each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
    run | block | result | figures
    ``make gls-xstart`` | trl_fc (small), netlist of 3472a6e | pass | 183 copy flops known after reset, outputs known for 6,256 cycles (changed in 6,252), seed 1
    ``make gls-upset`` | the same | pass | 183 one-cycle upsets: outputs unchanged, one mismatch cycle each (183)
-   ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), netlist of b3f326e, bench of 1a4ff3e | pass | 300 copy flops known after reset, outputs known for 53,585 cycles (changed in 821), seed 1; the pins carry I2C transfers to the strap address (START, repeated START and STOP with SCL high 128 cycles after the SDA edge) and the bench answers the register bus: 7 transfers, 9 words written, 1 refused (NACK at byte 3), 4 read, 2 cut words (PARTIAL_STOP, PARTIAL_RSTART), 1 to another address (NACK), each ACK, register-bus request, read word and error report as expected; vvp 16.7 s, 26 MB. Scratch copies of the bench: with that hold at 28 cycles (the bench before) or 67 no START is taken (address NACKed), at 68 it is
-   ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | the same | pass | 300 one-cycle upsets, 151 cycles apart while the transfers run: outputs unchanged, one mismatch cycle each (300); outputs changed in 821 of 53,585 cycles (the random-pin bench: 19 on this netlist, 6 on that of 3472a6e); seeds 2 and 3 pass too (``vvp +SEED=`` on the same build); a scratch copy flipping two copies of each bit fails from flip 2; vvp 17.8 s, 26 MB. Not run with this bench: ``gls-top-xstart``, ``gls-top-upset``
+   ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), netlist of e886210 (START/STOP window 48 cycles), bench of 1a4ff3e | pass | 300 copy flops known after reset, outputs known for 53,585 cycles (changed in 821), seed 1; the pins carry I2C transfers to the strap address (START, repeated START and STOP with SCL high 128 cycles after the SDA edge) and the bench answers the register bus: 7 transfers, 9 words written, 1 refused (NACK at byte 3), 4 read, 2 cut words (PARTIAL_STOP, PARTIAL_RSTART), 1 to another address (NACK), each ACK, register-bus request, read word and error report as expected; vvp 19.4 s, 26 MB. On the netlist of b3f326e (the same mend with a 64-cycle window), scratch copies of the bench: with that hold at 28 cycles (the bench before) or 67 no START is taken (address NACKed), at 68 it is; not repeated on e886210
+   ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | the same | pass | 300 one-cycle upsets, 151 cycles apart while the transfers run: outputs unchanged, one mismatch cycle each (300); outputs changed in 821 of 53,585 cycles (the random-pin bench: 19 on this netlist, 6 on that of 3472a6e); vvp 18.9 s, 26 MB; on the netlist of b3f326e (64-cycle window) seeds 2 and 3 passed too (``vvp +SEED=`` on the same build) and a scratch copy flipping two copies of each bit failed from flip 2, not repeated on e886210. Not run with this bench: ``gls-top-xstart``, ``gls-top-upset``
    ``make gls-xstart GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), netlist of 3472a6e | pass | 81 copy flops known, outputs known for 3,910 cycles (changed in 727), seed 1
    ``make gls-upset GLS_BLOCK=small.trl_ctx_clear`` | the same | pass | 81 upsets (every copy of the clear engine's registers): outputs unchanged, one mismatch cycle each
    ``make gls-xstart GLS_BLOCK=small.trl_health`` | trl_health (small), netlist of 3472a6e (before the mismatch-report alignment) | pass | 1,008 copy flops known, outputs known for 25,231 cycles (changed in 9,044), seed 1; 59 s, 56 MB
