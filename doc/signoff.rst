@@ -746,7 +746,7 @@ each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
    ``make gls-xstart`` | trl_fc (small), netlist of 3472a6e | pass | 183 copy flops known after reset, outputs known for 6,256 cycles (changed in 6,252), seed 1
    ``make gls-upset`` | the same | pass | 183 one-cycle upsets: outputs unchanged, one mismatch cycle each (183)
    ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), netlist of e886210 (START/STOP window 48 cycles), bench of 1a4ff3e | pass | 300 copy flops known after reset, outputs known for 53,585 cycles (changed in 821), seed 1; the pins carry I2C transfers to the strap address (START, repeated START and STOP with SCL high 128 cycles after the SDA edge) and the bench answers the register bus: 7 transfers, 9 words written, 1 refused (NACK at byte 3), 4 read, 2 cut words (PARTIAL_STOP, PARTIAL_RSTART), 1 to another address (NACK), each ACK, register-bus request, read word and error report as expected; vvp 19.4 s, 26 MB. On the netlist of b3f326e (the same mend with a 64-cycle window), scratch copies of the bench: with that hold at 28 cycles (the bench before) or 67 no START is taken (address NACKed), at 68 it is; not repeated on e886210
-   ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | the same | pass | 300 one-cycle upsets, 151 cycles apart while the transfers run: outputs unchanged, one mismatch cycle each (300); outputs changed in 821 of 53,585 cycles (the random-pin bench: 19 on this netlist, 6 on that of 3472a6e); vvp 18.9 s, 26 MB; on the netlist of b3f326e (64-cycle window) seeds 2 and 3 passed too (``vvp +SEED=`` on the same build) and a scratch copy flipping two copies of each bit failed from flip 2, not repeated on e886210. Not run with this bench: ``gls-top-xstart``, ``gls-top-upset``
+   ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | the same | pass | 300 one-cycle upsets, 151 cycles apart while the transfers run: outputs unchanged, one mismatch cycle each (300); outputs changed in 821 of 53,585 cycles (the random-pin bench: 19 on the netlist of b3f326e, 6 on that of 3472a6e); vvp 18.9 s, 26 MB; on the netlist of b3f326e (64-cycle window) seeds 2 and 3 passed too (``vvp +SEED=`` on the same build) and a scratch copy flipping two copies of each bit failed from flip 2, not repeated on e886210. Not run with this bench: ``gls-top-xstart``, ``gls-top-upset``
    ``make gls-xstart GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), netlist of 3472a6e | pass | 81 copy flops known, outputs known for 3,910 cycles (changed in 727), seed 1
    ``make gls-upset GLS_BLOCK=small.trl_ctx_clear`` | the same | pass | 81 upsets (every copy of the clear engine's registers): outputs unchanged, one mismatch cycle each
    ``make gls-xstart GLS_BLOCK=small.trl_health`` | trl_health (small), netlist of 3472a6e (before the mismatch-report alignment) | pass | 1,008 copy flops known, outputs known for 25,231 cycles (changed in 9,044), seed 1; 59 s, 56 MB
