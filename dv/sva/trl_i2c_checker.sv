@@ -158,6 +158,7 @@ module trl_i2c_checker
     logic                valid;
     logic                level;
     logic [RUN_BITS-1:0] run;
+    logic [2:0]          age;    // samples since the first level, saturating
   } filt_t;
 
   function automatic filt_t filter_step(input filt_t f, input logic sample);
@@ -170,18 +171,30 @@ module trl_i2c_checker
       end else if (f.run == RUN_BITS'(FILTER_SAMPLES - 1)) begin
         n.valid = 1'b1;
         n.run   = '0;
+        n.age   = '0;
       end else begin
         n.run = f.run + 1'b1;
       end
-    end else if (sample == f.level) begin
-      n.run = '0;
-    end else if (f.run == RUN_BITS'(FILTER_SAMPLES - 1)) begin
-      n.level = sample;
-      n.run   = '0;
     end else begin
-      n.run = f.run + 1'b1;
+      if (f.age != '1) n.age = f.age + 1'b1;
+      if (sample == f.level) begin
+        n.run = '0;
+      end else if (f.run == RUN_BITS'(FILTER_SAMPLES - 1)) begin
+        n.level = sample;
+        n.run   = '0;
+      end else begin
+        n.run = f.run + 1'b1;
+      end
     end
     return n;
+  endfunction
+
+  // A change within DUT_LAG samples of the first level either side: the DUT's filter, a cycle
+  // off this one's, may take the other level first, with no edge.
+  function automatic logic first_close(input filt_t f, input logic sample);
+    if (sample == f.level) return 1'b0;
+    if (!f.valid) return f.run >= RUN_BITS'(FILTER_SAMPLES - DUT_LAG);
+    return f.age < 3'(DUT_LAG);
   endfunction
 
   logic  [SYNC_STAGES-1:0] scl_sync_q;
@@ -231,9 +244,18 @@ module trl_i2c_checker
     end
   end
 
-  assign scl    = scl_filt_q.level;
+  logic scl_first_close;
+  logic sda_first_close;
+  assign scl_first_close = sync_fill_q[SYNC_STAGES-1] && first_close(
+      scl_filt_q, scl_sync_q[SYNC_STAGES-1]
+  );
+  assign sda_first_close = sync_fill_q[SYNC_STAGES-1] && first_close(
+      sda_filt_q, sda_sync_q[SYNC_STAGES-1]
+  );
+
+  assign scl = scl_filt_q.level;
   assign scl_ok = scl_filt_q.valid;
-  assign sda    = sda_dly_q[SDA_LAG-1];
+  assign sda = sda_dly_q[SDA_LAG-1];
   assign sda_ok = sda_ok_dly_q[SDA_LAG-1];
 
   // Edges between two cycles with the level taken; the first level is no edge.
@@ -971,6 +993,15 @@ module trl_i2c_checker
         "SCL fell %0d cycles after an SDA edge with SCL high: too close to %0d to decide",
         cond_pend_q ? 32'(cond_cnt_q) + 1 : COND_HOLD + 32'(since_due_q),
         COND_HOLD
+    );
+
+  a_first_level_decidable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !scl_first_close && !sda_first_close)
+  else
+    $error(
+        "%s changed within %0d samples of its first level out of reset: too close to decide",
+        scl_first_close ? "SCL" : "SDA",
+        DUT_LAG
     );
 
   c_first_level_low :
