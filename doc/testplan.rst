@@ -32,10 +32,11 @@ I2C controller      ``tb_i2c_ctrl`` (shared with ``unit_i2c``) on ``i2c_scl_i``,
                     a byte cut by STOP or repeated START after n bits, held SCL; a ringing SCL
                     fall (back high 8..40 ns from 5..15 ns after it, SDA changed on the fall
                     itself), on every fall or on a chosen one; a read from another device, the
-                    bench playing it, with one phase held for a reset. Checks: the target
-                    pulls SDA only in its slots and never changes it while SCL is high (the
-                    ring is the controller's), data valid within 450 ns, SDA released outside
-                    a transfer.
+                    bench playing it, with one phase held for a reset; no START within tBUF
+                    after the target's reset (one just after it is not seen). Checks: the
+                    target pulls SDA only in its slots and never changes it while SCL is high
+                    (the ring is the controller's), data valid within 450 ns, SDA released
+                    outside a transfer.
                     ``i2c_addr_i`` strapped to an address drawn per seed (0x08..0x77)
 register path       per test (table below). I2C: an untimed ``reg_write`` / ``reg_read`` is one
                     transfer on the pins ([W ptr][4 bytes], [W ptr] rSTART [R][4 bytes]),
@@ -433,9 +434,10 @@ fairness         large  target: 4,096 crossings each of module 0 full with the r
                         modules 0 and 1 full with the rest at 40 %: no packet within its
                         guarantee truncated; spread of the bits above the guarantee between the
                         modules truncated in every crossing, against 100
-accuracy         large  target: share of latents within 1 LSB of the double path on showers
-                        (CAL pedestal U{0..3}, gain U{448..576}, SHIFT_IN 1), against 99.5 %;
-                        every miss printed
+accuracy         large  target: share of latents within 1 LSB of the double path on showers,
+                        context rule SIGNED (Generator rules), threshold 0, calibration CAL
+                        pedestal U{0..3}, gain U{448..576}, SHIFT_IN 1; against 99.5 %; every
+                        miss printed
 latency          large  target: impulses on a zero background with random ALIGN_DELAY: latency
                         6 crossings for every impulse
 ===============  =====  ============================================================================
@@ -571,6 +573,16 @@ ctx_abort_armed     both   second review case 5: ABORT on (j-1, 3), (j-1, 9), (j
                            (j, 8), (j, 9): no SWAP, ABORT_CMD, still quarantined; ALIGN_DELAY
                            refused (ALIGN_ACTIVE) in CHECKING and ARMED, accepted in LOADING;
                            (j+1, 0) is left open (checked against the state after step j)
+ctx_abort_step      both   ABORT and QUARANTINE of the target around an ARMED commit's boundary
+                           step x - 1 (ORBIT_LEN 4095, a BCR in crossing x - 1), requested on
+                           (x-1, 9): no SWAP, ABORT_CMD or ABORT_QUAR; on (x, 1): SWAP, the ABORT
+                           refused, IDLE, COMMITTED; on (x, 0), the step's cycle, through the
+                           bus backdoor: either, the design's reading taken from
+                           ``u_commit.u_state`` after the step and given to the model (before
+                           the transition as the same request on (x-1, 9)); answer, RESULT,
+                           ERR_CODE, ERR_STATUS and quarantine against both; in the ctx
+                           checker a_must_swap exempts that request, a_swap_if_refused and
+                           a_no_swap_while_answered hold its answer to the SWAP
 ctx_read_reserved   both   reads of reserved context addresses (window word 180 of bank 0, word
                            255 of bank N-1, bank N, staging word 180, 0x008C): READ_RESERVED
                            with data 0, ERR_CODE captures code and address

@@ -60,6 +60,7 @@ module tb_top;
   // Fast-mode Plus controller on the pins; SDA is the wired AND of both sides.
   tb_i2c_ctrl u_i2c_ctrl (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .sda_oe_i (i2c_sda_oe),
       .hold_i   (i2c_hold),
       .scl_o    (i2c_scl),
@@ -1307,6 +1308,9 @@ module tb_top;
   `include "tb_tests_pack_resync.svh"
   `include "tb_tests_closure_b.svh"
   `include "tb_tests_ctx_cov.svh"
+`ifndef TB_TOP_NETLIST
+  `include "tb_tests_ctx_step.svh"  // drives the register bus on a step's cycle, reads the commit state
+`endif
 `ifndef TB_FC_NETLIST
 `ifndef TB_TOP_NETLIST
   `include "tb_tests_phase.svh"  // forces trl_fc's phase copies
@@ -1372,6 +1376,9 @@ module tb_top;
     else if (pack_resync_test_known(test_name)) run_pack_resync_test(test_name);  // in tb_tests_pack_resync.svh
     else if (closure_b_test_known(test_name)) run_train_wdog();  // in tb_tests_closure_b.svh
     else if (ctx_cov_test_known(test_name)) run_ctx_cov_test(test_name);  // in tb_tests_ctx_cov.svh
+`ifndef TB_TOP_NETLIST
+    else if (test_name == "ctx_abort_step") run_ctx_step_test();  // in tb_tests_ctx_step.svh
+`endif
 `ifndef TB_FC_NETLIST
 `ifndef TB_TOP_NETLIST
     else if (upset_cut_test_known(test_name)) run_upset_cut_test(test_name);  // in tb_tests_upset_cut.svh
