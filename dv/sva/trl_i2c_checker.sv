@@ -36,8 +36,8 @@ module trl_i2c_checker
   localparam int unsigned WDOG_SLACK = 8;  // trip window around 2^20, either side
   // cycles from a STOP or repeated START taking effect (COND_HOLD after its SDA edge) to its report
   localparam int unsigned ERR_WAIT = 64;
-  localparam int unsigned COND_HOLD = 64;  // SCL high cycles after an SDA edge for START or STOP
-  localparam int unsigned HOLD_BITS = 7;
+  localparam int unsigned COND_HOLD = 48;  // SCL high cycles after an SDA edge for START or STOP
+  localparam int unsigned HOLD_BITS = $clog2(COND_HOLD);
   localparam int unsigned TRIP_RELEASE = 2;  // cycles from the time-out report to SDA released
   localparam int unsigned IDLE_BITS = 22;
   localparam int unsigned RUN_BITS = 5;
