@@ -116,8 +116,10 @@ ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access 
                     fire their assertion
 i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): decodes the
                     pins by the Slow control rules (two-flop synchronizer, level after 24
-                    equal samples, SDA 4 cycles behind SCL; START, repeated START, STOP;
-                    7-bit address; pointer, 32-bit little-endian words) and compares the
+                    equal samples, the first out of reset with no edge, SDA 4 cycles behind
+                    SCL; START, repeated START, STOP taking effect after 48 cycles of SCL
+                    high, an SCL fall before that making the edge data; no SDA drive before
+                    the first START after reset; 7-bit address; pointer, 32-bit little-endian words) and compares the
                     DUT's outputs 2 cycles late: every byte 3 of our write gives exactly one
                     write request at the pointer with {d3, d2, d1, d0}, answered before its
                     ACK slot is sampled, ACK equal to rsp_ok (no silently dropped write); no
