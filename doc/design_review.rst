@@ -525,7 +525,8 @@ the present rules; the window length of L2's fix was then set on the same model 
      - Window 48 cycles: such STARTs are kept from a tHD;STA of 240 ns, and L2's ring stays data
        with SDA up to 70 ns ahead of the SCL fall (20 ns with a 50 ns ring starting up to 57 ns
        after the fall).
-     - the model only (outside the suite); no bench test puts a spike just after a START
+     - ``unit_i2c`` part ``start_spike`` (on a 64-cycle window it fails from a spike at 41 ns);
+       no top-level test
    * - L4
      - The target's own SDA changes come about 63 ns after SCL crosses its threshold: with 300 ns
        falls (Fast-mode or Standard-mode devices on the bus) its data hold at the pins is about

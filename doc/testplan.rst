@@ -31,12 +31,14 @@ I2C controller      ``tb_i2c_ctrl`` (shared with ``unit_i2c``) on ``i2c_scl_i``,
                     repeated START, STOP, bytes with ACK, auto-increment blocks, partial words,
                     a byte cut by STOP or repeated START after n bits, held SCL; a ringing SCL
                     fall (back high 8..40 ns from 5..15 ns after it, SDA changed on the fall
-                    itself), on every fall or on a chosen one; a read from another device, the
-                    bench playing it, with one phase held for a reset; no START within tBUF
-                    after the target's reset (one just after it is not seen). Checks: the
-                    target pulls SDA only in its slots and never changes it while SCL is high
-                    (the ring is the controller's), data valid within 450 ns, SDA released
-                    outside a transfer.
+                    itself), on every fall or on a chosen one; a 50 ns SDA spike (high)
+                    40..57 ns after the SDA fall of every START and repeated START, set or
+                    drawn, with tHD;STA exactly 260 ns (off, no numbers drawn for it); a read
+                    from another device, the bench playing it, with one phase held for a
+                    reset; no START within tBUF after the target's reset (one just after it
+                    is not seen). Checks: the target pulls SDA only in its slots and never
+                    changes it while SCL is high (the ring is the controller's), data valid
+                    within 450 ns, SDA released outside a transfer.
                     ``i2c_addr_i`` strapped to an address drawn per seed (0x08..0x77)
 register path       per test (table below). I2C: an untimed ``reg_write`` / ``reg_read`` is one
                     transfer on the pins ([W ptr][4 bytes], [W ptr] rSTART [R][4 bytes]),
@@ -740,6 +742,19 @@ The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, br
 parts with every fall ringing) and ``reset_foreign`` (the 16 resets, each followed by a read and a
 write of the word at 0x0008; across each reset at most the SCL edge still in the filter is lost
 and none is made) are runs of their own for each seed of ``make unit_i2c``.
+
+Its part ``start_spike``, also a run of its own, puts the controller's SDA spike on every START
+and repeated START at tHD;STA 260 ns (Design review, I2C line-conditioning review, L3): 18 cases
+with the spike at 40, 41, .., 57 ns, each a START write of a word, [address W] [pointer] Sr
+[address R] of it and [address W] [pointer] STOP with a read after it, the word checked unwritten
+in the responder after each read; then its basic, partial and random parts with the offset drawn
+per condition. Every request, ACK, read byte and report against the bench's bookkeeping as in
+the other parts. Self-check on a scratch copy with a 64-cycle window in trl_i2c_target, seeds
+1..3: ``trl_i2c_target_sva`` (its window 48) fails ``a_cond_on_last`` on the first START; with
+its window also 64, the I2C checker (``a_ack_own``, seeds 1, 2) or the controller (the target
+pulling SDA in the address R byte, seed 3) fails first, in the 41 ns case, and ``all``, ``cut``,
+``ring`` and ``reset_foreign`` pass; with no bound checker the bench fails every case from 41 ns
+on (40 ns passes).
 
 Refused context-window reads
 ----------------------------

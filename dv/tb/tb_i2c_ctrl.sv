@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 // I2C controller BFM at the Fast-mode Plus limits (zero data hold, minimum setup, tLOW and tHIGH
-// at their minima, optional 50 ns spikes on both lines and a ringing SCL fall), shared by the unit
-// and top-level benches; it can also play another target on the bus.
+// at their minima, optional 50 ns spikes on both lines, a ringing SCL fall, an SDA spike after a
+// START), shared by the unit and top-level benches; it can also play another target on the bus.
 /* verilator lint_off ZERODLY */  // run-time delays; a spike offset may be 0, so #0 scheduling is wanted
 // Tasks not inlined: inlined, every transfer in a bench test carried its own copy of every bit
 // slot (tens of MB of C++). They use the module's variables, hence IMPURE.
@@ -37,6 +37,9 @@ module tb_i2c_ctrl (
   localparam realtime RING_DELAY_MAX = 15.0;
   localparam realtime RING_WIDTH_MIN = 8.0;
   localparam realtime RING_WIDTH_MAX = 40.0;
+  // SDA spike (high) after a START's or repeated START's SDA fall, starting this long after it
+  localparam realtime START_SPIKE_MIN = 40.0;
+  localparam realtime START_SPIKE_MAX = 57.0;
 
   // timing categories of the target's SDA changes (argument cat of bit_slot)
   localparam int CAT_ACK = 0;  // ACK of an address, pointer or data byte 0..2
@@ -62,6 +65,11 @@ module tb_i2c_ctrl (
   int pause_fall = -1;
   bit pause_low = 0;
   int pause_cycles = 0;
+  // Every START and repeated START (cut_byte's too) with start_spike_on: tHD;STA exactly T_HD_STA,
+  // a T_SPIKE spike on SDA from start_spike_ofs after the SDA fall (drawn from START_SPIKE_MIN..MAX
+  // when negative). Off, no numbers are drawn for it.
+  bit start_spike_on = 0;
+  realtime start_spike_ofs = -1.0;
 
   // ---------------------------------------------------------------- results
   int errors = 0;
@@ -74,6 +82,9 @@ module tb_i2c_ctrl (
   int n_conds = 0;  // STOP and repeated START conditions driven (SDA edge with SCL high)
   int n_falls = 0;  // SCL falls of the controller
   int n_rings = 0;
+  int n_start_spikes = 0;  // not in n_spikes
+  realtime start_spike_min = 0;  // offsets used, ns
+  realtime start_spike_max = 0;
   int ring_sda_edge = 0;  // SDA at the last ringing fall of a bit slot: 1 rose, -1 fell, 0 kept
   bit in_pause = 0;
   realtime tvd_max[CAT_COUNT];
@@ -166,6 +177,25 @@ module tb_i2c_ctrl (
   function automatic realtime jitter();
     return jitter_on ? real'(rnd(2500)) / 1000.0 : 0.0;
   endfunction
+
+  // tHD;STA after a START's or repeated START's SDA fall (sda_ctl just set low, SCL high).
+  task automatic start_hold();
+    /*verilator no_inline_task*/
+    realtime ofs;
+    if (!start_spike_on) begin
+      #(T_HD_STA + jitter());
+      return;
+    end
+    ofs = (start_spike_ofs >= 0.0) ? start_spike_ofs : rnd_ns(START_SPIKE_MIN, START_SPIKE_MAX);
+    if (n_start_spikes == 0 || ofs < start_spike_min) start_spike_min = ofs;
+    if (n_start_spikes == 0 || ofs > start_spike_max) start_spike_max = ofs;
+    #(ofs);
+    sda_spike = 1'b1;
+    #(T_SPIKE);
+    sda_spike = 1'b0;
+    n_start_spikes++;
+    #(T_HD_STA - ofs - T_SPIKE);
+  endtask
 
   function automatic bit spike_now();
     return rnd(100) < spike_pct;
@@ -284,7 +314,7 @@ module tb_i2c_ctrl (
     if ($realtime < free_at) #(free_at - $realtime);
     busy = 1;
     sda_ctl = 1'b0;
-    #(T_HD_STA + jitter());
+    start_hold();
   endtask
 
   // From SCL high after an ACK slot.
@@ -303,7 +333,7 @@ module tb_i2c_ctrl (
     #(T_SU_STA + jitter());
     sda_ctl = 1'b0;
     n_conds++;
-    #(T_HD_STA + jitter());
+    start_hold();
   endtask
 
   // STOP, then the bus-free time, with a spike on each line while idle.
@@ -366,7 +396,7 @@ module tb_i2c_ctrl (
     sda_ctl = !rstart;
     n_conds++;
     if (rstart) begin
-      #(T_HD_STA + jitter());
+      start_hold();
     end else begin
       busy = 0;
       #(T_BUF + jitter());

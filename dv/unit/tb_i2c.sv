@@ -1,7 +1,7 @@
 // trl_i2c_target unit bench: the shared Fast-mode Plus controller (tb_i2c_ctrl) and a register-bus
 // responder that refuses some addresses; expected values from the bench's own bookkeeping.
-// +seed=<n> (1), +test=<name> (all: every part but cut, ring and reset_foreign), +spike_pct=<0..100>
-// (30), +txns=<n> (60).
+// +seed=<n> (1), +test=<name> (all: every part but cut, ring, reset_foreign and start_spike),
+// +spike_pct=<0..100> (30), +txns=<n> (60).
 module tb_i2c;
   import trl_pkg::*;
 
@@ -847,6 +847,61 @@ module tb_i2c;
     end
   endtask
 
+  // The register at p holds what the bench wrote there: no lost repeated START wrote it.
+  function automatic void check_kept(input int p, input string what);
+    int unsigned want;
+    want = exp_mem.exists(p) ? exp_mem[p] : init_word(p);
+    if (rf_mem.exists(p) && rf_mem[p] != want)
+      fail($sformatf("%s: register %04h written %08h, holds %08h", what, p, rf_mem[p], want));
+  endfunction
+
+  // Every START and repeated START at tHD;STA 260 ns with a 50 ns SDA spike 40..57 ns after its
+  // SDA fall (Design review, I2C line-conditioning review, L3): the filtered fall comes up to about
+  // 107 ns late and the 48-cycle window still ends before SCL falls. First the offset swept in
+  // 1 ns steps over a START write of a word, [address W] [pointer] Sr [address R] of it, and
+  // [address W] [pointer] STOP with a read after it; then the basic, partial and random parts
+  // with the offset drawn per condition.
+  task automatic test_start_spike();
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [7:0] none[$];
+    int p;
+    int spikes_before;
+    spikes_before = u_ctrl.n_start_spikes;
+    u_ctrl.start_spike_on = 1;
+    for (int k = 0; k <= 17; k++) begin
+      int errors_before;
+      errors_before = errors + u_ctrl.errors;
+      u_ctrl.start_spike_ofs = 40.0 + real'(k);
+      p = 4 * rnd(64);
+      random_data(data, 4);
+      write_txn(p, data);
+      point_rstart(p);
+      read_txn(4, 1);
+      check_kept(p, $sformatf("spike at %0d ns, read through a repeated START", 40 + k));
+      write_txn(p, none);  // pointer only, then STOP
+      read_txn(4);
+      check_kept(p, $sformatf("spike at %0d ns, read after a STOP", 40 + k));
+      settle($sformatf("START spike at %0d ns", 40 + k));
+      // past the first 20 messages, which offsets fail
+      if (errors + u_ctrl.errors != errors_before)
+        $display(
+            "tb_i2c START spike at %0d ns: %0d errors",
+            40 + k,
+            errors + u_ctrl.errors - errors_before
+        );
+    end
+    u_ctrl.start_spike_ofs = -1.0;
+    test_basic();
+    test_partial();
+    test_random();
+    u_ctrl.start_spike_on = 0;
+    foreach (exp_mem[a]) check_kept(a, "START spikes");
+    // 18 sweep cases of 5 conditions; the later parts add more
+    if (u_ctrl.n_start_spikes - spikes_before < 18 * 5)
+      fail($sformatf("%0d START spikes", u_ctrl.n_start_spikes - spikes_before));
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -883,6 +938,7 @@ module tb_i2c;
     if (test_name == "cut") test_cut();  // a run of its own (dv/unit/i2c.mk)
     if (test_name == "ring") test_ring();
     if (test_name == "reset_foreign") test_reset_foreign();
+    if (test_name == "start_spike") test_start_spike();
 
     // the responder's store equals the BFM's expectation
     foreach (exp_mem[a]) begin
@@ -906,6 +962,13 @@ module tb_i2c;
 
     $display("tb_i2c timing (ns, min/max over n): %s; watchdog %0d..%0d cycles",
              u_ctrl.timing_report(), wdog_latency_min, wdog_latency_max);
+    if (u_ctrl.n_start_spikes != 0)
+      $display(
+          "tb_i2c START spikes n=%0d, %0.3f..%0.3f ns after the SDA fall",
+          u_ctrl.n_start_spikes,
+          u_ctrl.start_spike_min,
+          u_ctrl.start_spike_max
+      );
     $display(
         "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d cuts=%0d ignored=%0d requests=%0d spikes=%0d rings=%0d resets=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
         seed, test_name, own_addr, n_words_written, n_words_refused, n_words_read, n_partial,
