@@ -519,8 +519,9 @@ the present rules; the window length of L2's fix was then set on the same model 
      - ``small/i2c_scl_ring``, ``unit_i2c`` part ``ring``
    * - L3
      - With a 64-cycle window, a START at the minimum tHD;STA (260 ns) is lost when a 50 ns spike
-       on SDA comes 42 to 57 ns after its edge; [address W] [pointer] Sr [address R] then writes
-       {0xFF, 0xFF, 0xFF, address R} where a read was meant.
+       on SDA comes 42 to 57 ns after its edge (41 to 57 ns in the unit bench); [address W]
+       [pointer] Sr [address R] then writes a word where a read was meant (0x7F7FFFF8 in the
+       unit bench).
      - corrupt
      - Window 48 cycles: such STARTs are kept from a tHD;STA of 240 ns, and L2's ring stays data
        with SDA up to 70 ns ahead of the SCL fall (20 ns with a 50 ns ring starting up to 57 ns

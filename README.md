@@ -79,8 +79,10 @@ C 640) and 0x01400204 in the small one (N 4, L 2, C 320).
   pass) is redone in crossing 0 of the new lock.
 - trl_ctx: 13 (5) SECDED banks scrubbed every cycle; triplicated commit FSM (CRC-32 and range
   check before SWAP at the orbit boundary, ABORT), CLEAR, quarantine, watchdogs.
-- trl_i2c: Fast-mode Plus target (60 ns spike filter, 16-bit auto-increment pointer, 32-bit words,
-  NACK on refusal) on the triplicated register file; writes applied at the crossing boundary.
+- trl_i2c: Fast-mode Plus target (60 ns spike filter, lines taken out of reset with no edge,
+  START and STOP only after 48 cycles of SCL high, so a zero-hold SDA change on a ringing SCL fall
+  is data; 16-bit auto-increment pointer, 32-bit words, NACK on refusal) on the triplicated
+  register file; writes applied at the crossing boundary.
 - trl_health: error, upset and watchdog counters, sticky status, `alarm_o`.
 - Reset: three synchronizers and a 2-of-3 voter per triplicated copy, so one upset resets no
   control state; the three copies kept through synthesis (checked by `syn/check_tmr.py`).
@@ -98,8 +100,8 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived, on a clean clone of fe88e7e (6 jobs); in the clean-clone CI of bc12e46 M40 had no verdict (its line, moved to a port connection, had no schema form) and now names a line that has one; three drawn lines not rows (Known issues) | `make mutants`, fe88e7e; `.ci/run`, bc12e46 |
 | CI time | this landing (bc12e46): 3,079 s (51.3 minutes) on 8 cores beside one place-and-route run (trl_regarray's detailed routing, 6 threads), 10,579 s of CPU (checks and bench builds 1,321 s, list and unit runs 1,448 s, report and mutants about 310 s); `make ci` failed there on one mutant row without a verdict (M40, its line moved to a port connection the mutant schema cannot take; moved to a line it can, then run alone: below); aim half an hour: missed beside the layout run (c8ba35b: 1,680 s) | `.ci/run` on a clean clone, bc12e46 |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 813,157 cells, 110,799.9 um2, TMR check PASS (332 registers), data-path WNS +341.2 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 5dcd56a |
-| layout | 15 small blocks routed clean (trl_fc, trl_i2c_target, trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_regfile_read, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_regfile_read's second attempt: 13,116 cells, +1228.0 / +1673.5 ps, hold +19.3 ps); trl_mac_l2 and trl_regarray not routed | `make pnr`, 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module), f42bdfd (trl_regfile_read) (trl_pack_lane 1b446e5) |
-| netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt, trl_ctx_acc (trl_i2c_target, trl_health and trl_pack weak); routed trl_in_module: X-start **fails** (`act_o` unknown from cycle 800 under random phase-control inputs, cause not confirmed); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, 3472a6e, 5dcd56a, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module); bench 200c17b (a0ee9a9 for trl_health's upsets, 7f61267 for trl_ctx_acc and trl_in_module) |
+| layout | 15 small blocks routed clean (trl_fc, trl_i2c_target (its line-conditioning mend: 2,762 cells, setup WNS +1462.2 ps at WC and +1731.4 ps at BC, hold +18.8 ps, 0 DRC, e886210), trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_regfile_read, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_regfile_read's second attempt: 13,116 cells, +1228.0 / +1673.5 ps, hold +19.3 ps); trl_mac_l2 and trl_regarray not routed | `make pnr`, e886210 (trl_i2c_target), 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module), f42bdfd (trl_regfile_read) (trl_pack_lane 1b446e5) |
+| netlist tests | whole small top (813 k cells) through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt, trl_ctx_acc (trl_health and trl_pack weak; trl_i2c_target of e886210 under I2C transfers to its address: 300 copy flops, 300 upsets, outputs changed in 821 of 53,585 cycles); routed trl_in_module: X-start **fails** (`act_o` unknown from cycle 800 under random phase-control inputs, cause not confirmed); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, e886210 (trl_i2c_target, bench 1a4ff3e), 3472a6e, 5dcd56a, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module); bench 200c17b (a0ee9a9 for trl_health's upsets, 7f61267 for trl_ctx_acc and trl_in_module) |
 
 ## Known issues
 
@@ -147,7 +149,10 @@ Not yet built or not yet run:
   outputs alone; its negative control is one register (ORBIT_LEN); trl_health's upset run has no
   mismatch output and seldom reads a counter; the small top's synthesis and netlist runs and the
   routed trl_ctx_clear, trl_ctx_commit and trl_health are of the RTL before later fixes
-  (trl_ctx_commit, trl_ctx_clear, trl_in, trl_fc, trl_health, register file).
+  (trl_ctx_commit, trl_ctx_clear, trl_in, trl_fc, trl_health, register file); the small top's
+  netlist has the I2C target before its line-conditioning mend, and the netlist bench now holds
+  SCL high 128 cycles after each START and STOP edge (the mended rule) and waits 128 cycles after
+  reset: `gls-top-xstart` and `gls-top-upset` are not run with it.
 - The platform's `fakeregfile_128x64.v` has pins unlike its Liberty and LEF views and ORs writes
   into memory, so the netlist tests use `dv/gls/fakeregfile_128x64.v`.
 - `make test-long` (the large build through the I2C pins) passed on the RTL of c8ba35b; not rerun
@@ -183,6 +188,22 @@ Missed or unmeasured targets:
 - `make pnr`, the full-size timing and the netlist tests: above.
 
 Weaknesses found:
+- I2C line conditioning (Design review, I2C line-conditioning review): the target's own SDA
+  changes come about 63 ns after SCL crosses its threshold, so its data hold at the pins is
+  short of 0 (about -57 ns with Fast-mode Plus falls, -235 ns with 300 ns falls: L4; not
+  changed); a 5 to 50 ns SDA glitch just after a data change at the minimum tSU;DAT can make a
+  START or STOP (L5; not changed); the internal SDA hold is about 130 ns, not the standard's
+  300 ns (L6). The rule that a second SDA edge in the window makes the first take effect at once
+  is in the RTL and the checker, but no test makes that case and no cover counts it.
+- The I2C checker fails a run whose SCL falls within 2 cycles of the 48-cycle window's end, or
+  whose line changes within 2 samples of its first level out of reset (`a_cond_decidable`,
+  `a_first_level_decidable`): there the design's filters and the checker's may differ by a cycle,
+  so those checks are of the stimulus, not of the design.
+- The context-store checker takes one of the two readings the specification leaves open for an
+  ABORT or QUARANTINE of the target requested on an orbit-boundary step's cycle (checked before
+  the FSM's transition, no SWAP: the design's); the other (SWAP, the ABORT refused) would fire
+  `a_no_swap_after_abort` or `a_no_swap_while_answered`, and `ctx_abort_step`'s branch for it has
+  never run.
 - The fast-command inputs are registered, so the units see the lock a cycle later: a context
   write on the locking cycle is refused like one before the lock (Interface specification, Fast
   commands).
