@@ -104,7 +104,8 @@ reference model's self-test. "Not yet built" names the feature that will carry t
    * - 11
      - A zero-hold I2C controller fakes START or STOP; a 50 ns spike passes a 20-sample filter.
      - minor
-     - 24-sample filter (60 ns), filtered SDA 4 cycles behind SCL.
+     - 24-sample filter (60 ns), filtered SDA 4 cycles behind SCL; an SDA edge with SCL high is
+       START or STOP only after 48 cycles of SCL high (L2).
      - ``small/i2c_spikes`` (zero-hold controller, 50 ns spikes on both lines under a
        configuration and traffic run, every frame against the model); ``unit_i2c`` (controller
        at the Fast-mode Plus limits, zero hold, spikes)
@@ -487,11 +488,11 @@ and filter.
 I2C line-conditioning review
 ============================
 
-A model of the Slow control line conditioning (synchronizer, filters, SDA delay, the START/STOP
-window, reset) by a reviewer outside the design, driven by pin waveforms at the I2C-bus
-specification's Fast-mode Plus, Fast-mode and Standard-mode limits, with random sampling phase and
-input thresholds between 30 and 70 %; the RTL was not read. L1 and L2 are the defects that led to
-the present rules; the window length of L2's fix was then set on the same model (L3).
+A pin-level model of the Slow control line conditioning (synchronizer, filters, SDA delay, the
+START/STOP window, reset), written from the specification without the RTL, driven by waveforms
+at the I2C-bus specification's Fast-mode Plus, Fast-mode and Standard-mode limits, with random
+sampling phase and input thresholds between 30 and 70 %. L1 to L3 are met by the present rules
+(L3 sets the window's length); L4 to L7 stand.
 
 .. list-table::
    :header-rows: 1
@@ -503,16 +504,16 @@ the present rules; the window length of L2's fix was then set on the same model 
      - fix
      - test or run that covers it
    * - L1
-     - Both filters started at 1 out of reset: with SDA low and SCL high at the release (another
-       device's ACK slot), SDA's filter made an edge with SCL high, a START the bus never had;
-       the target ACKed in the other device's transfer and wrote CTRL.
+     - Filters that start at 1 out of reset: with SDA low and SCL high at the release (another
+       device's ACK slot), SDA's filter makes an edge with SCL high, a START the bus never had;
+       the target ACKs in the other device's transfer and writes CTRL.
      - corrupt
      - Each filter takes its first level after 24 equal samples, with no edge (Slow control).
      - ``small/i2c_reset_foreign``, ``unit_i2c`` part ``reset_foreign``
    * - L2
-     - A ring on SCL's fall (8 to 40 ns, from 5 to 15 ns after it) delayed the filtered SCL fall
-       past a zero-hold SDA change: a STOP (the word NACKed, nothing written) or a START (a read
-       returning 0xFFFFFF79 for 0x12345679).
+     - A ring on SCL's fall (8 to 40 ns, from 5 to 15 ns after it) delays the filtered SCL fall
+       past a zero-hold SDA change, which a 4-cycle SDA delay alone makes a STOP (the word
+       NACKed, nothing written) or a START (a read returning 0xFFFFFF79 for 0x12345679).
      - corrupt
      - An SDA edge with SCL high is START or STOP only if SCL stays high for the next 48 cycles;
        an SCL fall within them makes it data (Slow control).
@@ -549,8 +550,8 @@ the present rules; the window length of L2's fix was then set on the same model 
    * - L6
      - The internal hold is about 130 ns, not the standard's 300 ns: a Fast-mode or
        Standard-mode transmitter that changes SDA as SCL passes 70 % with 300 ns falls is decoded
-       wrong in about a third of random-threshold trials (13 of 40 and 11 of 40, measured with
-       the 64-cycle window).
+       wrong in about a third of random-threshold trials (13 of 40 and 11 of 40 on a 64-cycle
+       window, a 170 ns hold; not repeated at 48 cycles).
      - note
      - The block is a Fast-mode Plus target (Slow control); listed in the README.
      - none
@@ -560,7 +561,8 @@ the present rules; the window length of L2's fix was then set on the same model 
      - Stated (Slow control).
      - none
 
-Checked and found sound on the model (with the 64-cycle window unless stated): full transfers
+Checked and found sound on the model with a 64-cycle window (not repeated at 48 cycles but for
+L3's case): full transfers
 (START, bytes, repeated START, STOP, a new START after tBUF) at the Fast-mode Plus, Fast-mode and
 Standard-mode minima with zero and minimum data hold and setup, rise and fall times of 10 to
 1,000 ns and thresholds of 30 to 70 % per line; reset released at 300 random points of

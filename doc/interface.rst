@@ -63,8 +63,8 @@ Phase and crossings
 -------------------
 
 After reset the block is *unlocked*: inputs are ignored, ``lane_data_o`` is 0 and ``lane_sof_o``
-is 0. The first cycle with ``fc_strobe_i`` high and a code of the table (Fast commands) locks
-the phase (a strobe with another code is ignored and not counted while unlocked): that cycle is phase 0 of
+is 0. The first cycle with ``fc_strobe_i`` high and a code of the table (Fast commands; after
+reset: Ports, ``rst_ni``) locks the phase (a strobe with another code is ignored and not counted while unlocked): that cycle is phase 0 of
 **crossing 0**, its code is acted on, and from then on the phase counts 0..9 and the crossing
 number by one at every phase 0. Cycle (k, p) below means phase p of crossing k: the clock period whose closing edge samples the
 inputs of that phase. The lock holds until the next reset or a phase restart (below).
@@ -72,7 +72,8 @@ inputs of that phase. The lock holds until the next reset or a phase restart (be
 
 ``fc_strobe_i`` and ``fc_code_i`` go into an input register (triplicated) and the lock and phase
 flops of trl_fc only; every unit sees the lock from (0, 1). The one effect at the ports: a
-context write requested on the locking cycle is refused as one before the lock.
+context write (CTX_CMD, STAGE_CRC, STAGE_WIN) requested on the locking cycle is refused as one
+before the lock.
 
 Module m's frame of **aligned crossing** t is the one that arrived in crossing
 t - ALIGN_DELAY[m]. Every module's packet of aligned crossing t leaves in the lane frame sent
@@ -151,7 +152,7 @@ ERR_STATUS.FRAME, TRAIN_DROP_CNT and the packer's deficits D and start s are not
 and s are kept at the relock as that window left them), and the commit and clear FSMs step on
 the block's own crossings; the outputs are not specified from its first strobe to 3 cycles
 after the forced value, then 0 until crossing 6 of the new lock (Outputs until the bound). An
-off-phase strobe that completes no such run changes nothing but FC_PHASE_ERR_CNT and
+off-phase strobe that belongs to no such run changes nothing but FC_PHASE_ERR_CNT and
 ERR_STATUS.FC. BC follows the sender again from the first BCR after a relock. After any restart no
 crossing is an orbit boundary until the first BCR is applied, so an ARMED commit swaps at the
 first orbit boundary after it, or its watchdog returns it to LOADING (Watchdogs).
@@ -205,7 +206,8 @@ and its step cut               in crossing 0 of the new lock is refused (STAGE_C
 =============================  =================================================================
 
 Outputs until the bound: the lane frame being sent is cut; ``lane_data_o`` and ``lane_sof_o`` are
-not specified on the cycle of the forced value and the 3 after it, then 0 until crossing 6 of the
+not specified on the cycle of the forced value and the 3 after it (for a run of off-phase
+strobes, from its first strobe: Phase restart), then 0 until crossing 6 of the
 new lock. **Bound**: from crossing 6 of the new lock every lane frame follows the rules
 above with the kept state, that is 6 crossings after the relocking strobe (7 crossings after the
 forced value when a strobe comes every crossing). No reset is needed.
@@ -272,8 +274,9 @@ Layer 2: latent n (0..11): pre2[n] = bias[4 + n] + sum over i = 0..63 of w2[n][i
 
 Double-precision path (model only): the same network on reals with no rounding: act = min(d *
 gain / 2^s, 255), out1 = min(max(pre1, 0) / 2^SHIFT_L1, 255), latent = min(max(pre2, 0) /
-2^SHIFT_L2, 63). The accuracy figure (Test plan, accuracy) is measured with the SIGNED context rule
-of the test plan's generator rules, threshold 0, and its calibration.
+2^SHIFT_L2, 63). The accuracy figure (Test plan, Tests: accuracy) is measured with the SIGNED
+context rule of the test plan's generator rules, threshold 0, and the accuracy test's
+calibration.
 
 Context bank and image
 ======================
@@ -444,9 +447,9 @@ A command requested on phase 0 of crossing k+1 (the cycle of step k) is checked 
 of step k applied; whether it sees the FSM's own transition of step k (check result, SWAP,
 RETURN, clear end, watchdog) is not specified. No context write (CTX_CMD, STAGE_CRC, STAGE_WIN)
 is accepted before the lock, on the locking cycle, while unlocked after a phase restart, or
-before the post-reset clear is done (CMD_REFUSED, STAGE_CLOSED). ALIGN_DELAY is accepted before
-the lock under its own rule (m quarantined) and commits at once, as every write then.
-ALIGN_DELAY[m] requested on that phase 0 after a COMMIT m is refused (ALIGN_ACTIVE).
+before the post-reset clear is done (CMD_REFUSED, STAGE_CLOSED). ALIGN_DELAY[m] requested on
+that phase 0 after a COMMIT m is refused (ALIGN_ACTIVE). ALIGN_DELAY is accepted before the lock
+under its own rule (m quarantined) and commits at once, as every write then.
 
 Range check: every weight slot in [-31, 31] (the value -32 fails), every bias in [-16384,
 16383], bits [31:30] of words 0..16, bits [31:8] of parameter word 8 and [31:6] of word 9 zero,
@@ -723,13 +726,13 @@ address                 name                acc.  fields                        
 0x7C00 + 4w             STAGE_WIN           RW    staging word w < 180, written only in LOADING    --
 ======================  ==================  ====  ===============================================  =================
 
-RO: write refused (ERR_READ_ONLY), except CTX_WIN, whose writes give BANK_ACTIVE. W1C: write 1
+RO: write refused (READ_ONLY), except CTX_WIN, whose writes give BANK_ACTIVE. W1C: write 1
 to clear a bit. RC: any write clears. Counters are 16-bit, saturating, triplicated. VOTER_MISMATCH_CNT counts the cycles in which the copies of
 any triplicated register differ: one per single-copy upset (the voter rewrites the copy on the
 next edge) and per two-copy write (Test access); upsets in one cycle count once, upsets in
 different cycles once each, whichever units they are in. An address not in the table, or marked
-*(not yet built)*, is reserved: a write is refused (ERR_RESERVED_ADDR), a read returns 0,
-records ERR_READ_RESERVED and sets ERR_STATUS.REG. Unaligned addresses and per-module registers
+*(not yet built)*, is reserved: a write is refused (RESERVED_ADDR), a read returns 0, answers
+``rsp_ok`` = 0 with READ_RESERVED and records it as a refusal does (ERR_STATUS.REG, ERR_CODE). Unaligned addresses and per-module registers
 of modules N and above are reserved. When several refusals apply, the lowest code is given.
 
 Refusals
@@ -742,7 +745,7 @@ ERR_STATUS.REG and, if ERR_CODE is 0, captures code and address in ERR_CODE. Cod
 code    name                   cause
 ======  =====================  ===========================================================
 0x01    RESERVED_ADDR          write to a reserved address
-0x02    READ_ONLY              write to a read-only register
+0x02    READ_ONLY              write to a read-only register (CTX_WIN: BANK_ACTIVE)
 0x03    ALIGN_ACTIVE           ALIGN_DELAY write to a module not quarantined, or with a commit to it in CHECKING or ARMED
 0x04    WRITE_BUSY             a write requested while an earlier accepted write has not committed
 0x05    PARTIAL_STOP           partial word at STOP (ERR_STATUS.I2C, not REG)
@@ -785,12 +788,12 @@ filtered one):
   high for the next 48 cycles; it takes effect on the 48th. An SCL fall within them makes it a
   data change. A second SDA edge within them makes the first take effect at once; the second
   waits its own 48.
-* At the pins: an SDA change is data when SCL is seen high for at most about 130 ns after it
-  (a zero-hold change on an SCL fall that rings for under 50 ns); this is the target's internal
-  SDA hold. A START, repeated START or STOP needs SCL
-  high for about 130 ns after its SDA edge, so tHD;STA (260 ns) leaves room for a 50 ns spike on
-  SDA just after a START. The standard's 300 ns internal hold does not fit beside its 260 ns
-  tHD;STA. An SDA change 50 ns (tSU;DAT) before an SCL rise is sampled by it.
+* At the pins: an SDA change is data when SCL is low at the pin within about 130 ns after it,
+  a ringing fall counted from its last pulse (each under 60 ns); this is the target's internal
+  SDA hold. A START, repeated START or STOP needs SCL high at the pin for about 130 ns after its
+  SDA edge. An SDA change 50 ns (tSU;DAT) before an SCL rise, SDA then steady, is sampled by it.
+
+Transfers:
 
 * Write: [address W] [pointer hi] [pointer lo] [d0] [d1] ...; the 16-bit byte pointer is loaded
   with its low byte. Bytes 0..2 of a word are ACKed; byte 3 sends the word {d3, d2, d1, d0} as

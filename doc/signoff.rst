@@ -28,7 +28,7 @@ neither hit nor excluded.
    the same with RESYNC (the deficit-rule review) | large, all full: RESYNC every 255: 6; every 237: 12; every 3: 6; module 0 quarantined, RESYNC every 7: 12; small, all full, RESYNC every 227: 12 (the L > G reading gives the same figures on these loads) | ``make test`` (``large/fairness_resync``, ``small/fairness_resync``)
    fairness, deviation from each module's fair share of the partial round, spread at most 100 | 12 (review case), 6 on the four loads | ``make test`` (``large/fairness_share``); ``unit_pack``
    deficit bound (N - 1) S / 2 | the review's pattern reaches 2.096 S (large) and 1.000 S (small), RTL equal to the model at every change; proved at N = 3 | ``make test`` (``deficit_pattern``); ``make formal`` (pack_deficit)
-   accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512), seeds 1 and 2; context rule SIGNED, threshold 0, with its calibration (Test plan, accuracy) | ``make test`` (``large/accuracy``)
+   accuracy: at least 99.5 % of latents within 1 LSB of the double path | 100 % (172,512 of 172,512), seeds 1 and 2; context rule SIGNED, threshold 0, with the accuracy test's calibration (Test plan, Tests: accuracy) | ``make test`` (``large/accuracy``)
    single-bit context upsets, one per 1,000 crossings, change no output bit | REPORT_CORRECTED clear: 5 flips in 6,000 crossings, 0 of 5,988 frames differ; set: C on the model's 6 packets | ``make test`` (``large/ctx_upset_single``, small seeds 1..3)
    a double-bit upset quarantines only its module within two crossings of detection | 12 flips, one per module: 0 or 1 crossing to the first quarantined frame, only its module's MOD_STATE bit set | ``make test`` (``large/ctx_upset_double``)
    a module's packets depend only on its own inputs and context | module 10 corrupted: 4,039 packets of the others equal, 0 violations; quarantined: 4,049, 0 | ``make test`` (``large/ctx_isolation``, ``small/ctx_isolation``)
@@ -717,7 +717,8 @@ Netlist tests
 
 ``make gls`` (outside CI, after ``make pnr``): ``dv/gls/tb_netlist.sv`` in Icarus 13 on a
 routed block (``GLS_BLOCK=BUILD.MODULE``, default ``small.trl_fc``) with the platform's RVT cell models,
-every flop unknown at the start, the other inputs random with a few bits changing per cycle.
+every flop unknown at the start, the other inputs random with a few bits changing per cycle
+(trl_i2c_target: I2C transfers to its strap address and a register-bus responder instead).
 ``gls-xstart``: after eight reset cycles every output is known in every cycle and every copy flop
 of the triplicated registers is known; trl_fmt's ``desc.desc`` only while ``desc.valid`` is high
 (the descriptor payload has no reset and loads with a valid descriptor). ``gls-upset``: each copy
@@ -745,7 +746,7 @@ each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
    run | block | result | figures
    ``make gls-xstart`` | trl_fc (small), netlist of 3472a6e | pass | 183 copy flops known after reset, outputs known for 6,256 cycles (changed in 6,252), seed 1
    ``make gls-upset`` | the same | pass | 183 one-cycle upsets: outputs unchanged, one mismatch cycle each (183)
-   ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), netlist of e886210 (START/STOP window 48 cycles), bench of 1a4ff3e | pass | 300 copy flops known after reset, outputs known for 53,585 cycles (changed in 821), seed 1; the pins carry I2C transfers to the strap address (START, repeated START and STOP with SCL high 128 cycles after the SDA edge) and the bench answers the register bus: 7 transfers, 9 words written, 1 refused (NACK at byte 3), 4 read, 2 cut words (PARTIAL_STOP, PARTIAL_RSTART), 1 to another address (NACK), each ACK, register-bus request, read word and error report as expected; vvp 19.4 s, 26 MB. On the netlist of b3f326e (the same mend with a 64-cycle window), scratch copies of the bench: with that hold at 28 cycles (the bench before) or 67 no START is taken (address NACKed), at 68 it is; not repeated on e886210
+   ``make gls-xstart GLS_BLOCK=small.trl_i2c_target`` | trl_i2c_target (small), netlist of e886210 (START/STOP window 48 cycles), bench of 1a4ff3e | pass | 300 copy flops known after reset, outputs known for 53,585 cycles (changed in 821), seed 1; the pins carry I2C transfers to the strap address (START, repeated START and STOP with SCL high 128 cycles after the SDA edge) and the bench answers the register bus: 7 transfers, 9 words written, 1 refused (NACK at byte 3), 4 read, 2 cut words (PARTIAL_STOP, PARTIAL_RSTART), 1 to another address (NACK), each ACK, register-bus request, read word and error report as expected; vvp 19.4 s, 26 MB. On the netlist of b3f326e (the same line conditioning with a 64-cycle window), scratch copies of the bench: with SCL held high 28 or 67 cycles after a START's SDA edge no START is taken (address NACKed), at 68 it is; not repeated on e886210
    ``make gls-upset GLS_BLOCK=small.trl_i2c_target`` | the same | pass | 300 one-cycle upsets, 151 cycles apart while the transfers run: outputs unchanged, one mismatch cycle each (300); outputs changed in 821 of 53,585 cycles (the random-pin bench: 19 on the netlist of b3f326e, 6 on that of 3472a6e); vvp 18.9 s, 26 MB; on the netlist of b3f326e (64-cycle window) seeds 2 and 3 passed too (``vvp +SEED=`` on the same build) and a scratch copy flipping two copies of each bit failed from flip 2, not repeated on e886210. Not run with this bench: ``gls-top-xstart``, ``gls-top-upset``
    ``make gls-xstart GLS_BLOCK=small.trl_ctx_clear`` | trl_ctx_clear (small), netlist of 3472a6e | pass | 81 copy flops known, outputs known for 3,910 cycles (changed in 727), seed 1
    ``make gls-upset GLS_BLOCK=small.trl_ctx_clear`` | the same | pass | 81 upsets (every copy of the clear engine's registers): outputs unchanged, one mismatch cycle each

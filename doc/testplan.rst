@@ -96,7 +96,9 @@ assertions          the units' own assertions, ``trl_<unit>_sva`` in dv/sva boun
                     checked); the packer's deficit bound and start checks run on
 ctx checker         ``trl_ctx_checker`` bound to trl_ctx, votes the Test access copies itself:
                     SWAP only from ARMED at a step with BC = 0 and at least one crossing
-                    armed, and always there when nothing aborts it; ARMED only after 20
+                    armed, and always there when nothing aborts it (an ABORT or QUARANTINE
+                    of the target requested on the step's own cycle: its answer decides);
+                    ARMED only after 20
                     cycles of CHECKING entered from LOADING; no SWAP once an ABORT or
                     QUARANTINE of the target is accepted, LOADING after its step; COPY at
                     step j + 3, RETURN at j + 5, IDLE at j + 9 (later only while a module
@@ -585,8 +587,9 @@ ctx_abort_step      both   ABORT and QUARANTINE of the target around an ARMED co
                            ``u_commit.u_state`` after the step and given to the model (before
                            the transition as the same request on (x-1, 9)); answer, RESULT,
                            ERR_CODE, ERR_STATUS and quarantine against both; in the ctx
-                           checker a_must_swap exempts that request, a_swap_if_refused and
-                           a_no_swap_while_answered hold its answer to the SWAP
+                           checker a_must_swap and a_no_swap_after_abort leave that request
+                           out, a_swap_if_refused and a_no_swap_while_answered hold its answer
+                           to the SWAP
 ctx_read_reserved   both   reads of reserved context addresses (window word 180 of bank 0, word
                            255 of bank N-1, bank N, staging word 180, 0x008C): READ_RESERVED
                            with data 0, ERR_CODE captures code and address
@@ -751,12 +754,8 @@ with the spike at 40, 41, .., 57 ns, each a START write of a word, [address W] [
 [address R] of it and [address W] [pointer] STOP with a read after it, the word checked unwritten
 in the responder after each read; then its basic, partial and random parts with the offset drawn
 per condition. Every request, ACK, read byte and report against the bench's bookkeeping as in
-the other parts. Self-check on a scratch copy with a 64-cycle window in trl_i2c_target, seeds
-1..3: ``trl_i2c_target_sva`` (its window 48) fails ``a_cond_on_last`` on the first START; with
-its window also 64, the I2C checker (``a_ack_own``, seeds 1, 2) or the controller (the target
-pulling SDA in the address R byte, seed 3) fails first, in the 41 ns case, and ``all``, ``cut``,
-``ring`` and ``reset_foreign`` pass; with no bound checker the bench fails every case from 41 ns
-on (40 ns passes).
+the other parts. On a scratch copy with a 64-cycle window in trl_i2c_target the part fails
+from the 41 ns case, with the checkers bound or not (40 ns passes).
 
 Refused context-window reads
 ----------------------------
@@ -857,8 +856,9 @@ skipped               a_armed_from_checking (a full CHECKING pass     ctx_swap_n
                       entered from LOADING), a_swap_from_armed,       ctx_abort_quar, ctx_abort_armed,
                       a_copy_return_order, a_copy_at_j3,              ctx_bcr_armed, ctx_wdog,
                       a_return_at_j5, a_idle_at_j9, a_must_swap,      ctx_wdog_force, cover_ctx,
-                      a_no_swap_after_abort,                          i2c_ops; ``make formal``
-                      a_no_swap_while_answered;                       (commit_free, commit_free_copy)
+                      a_no_swap_after_abort,                          ctx_abort_step, i2c_ops;
+                      a_no_swap_while_answered, a_swap_if_refused;    ``make formal`` (commit_free,
+                                                                      commit_free_copy)
                       ``trl_formal_props``: a_commit_checking,
                       a_commit_armed, a_commit_swap,
                       a_commit_history, a_commit_kill,

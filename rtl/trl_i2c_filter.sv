@@ -25,9 +25,9 @@ module trl_i2c_filter
   localparam logic [FILT_CNT_BITS-1:0] FILL_COUNT = FILT_CNT_BITS'(FILL_SAMPLES);
   localparam logic [FILT_CNT_BITS-1:0] FIRST_COUNT = FILT_CNT_BITS'(FIRST_LAST);
 
-  // has_level: the first level is taken. count, before it: FILL_SAMPLES plus the samples so far
-  // equal to level (the first level's candidate); after it: consecutive samples so far that
-  // differ from level.
+  // has_level: the first level is taken. count, before it: the fill samples skipped (up to
+  // FILL_SAMPLES), then FILL_SAMPLES plus the run of samples equal to level (the first level's
+  // candidate); after it: consecutive samples so far that differ from level.
   typedef struct packed {
     logic                     has_level;
     logic                     level;

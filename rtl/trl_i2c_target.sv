@@ -19,7 +19,7 @@ module trl_i2c_target
     output logic                                 mismatch_o     // voter mismatch, word upset
 );
   localparam int unsigned SPIKE_SAMPLES = 24;  // 60 ns; a 50 ns spike is at most 21 samples
-  localparam int unsigned SDA_DELAY = 4;  // SDA seen 10 ns behind SCL
+  localparam int unsigned SDA_DELAY = 4;  // SDA 10 ns behind SCL: part of the internal SDA hold
   // An SDA edge with SCL high is START or STOP once SCL has stayed high this long after it: a
   // zero-hold SDA change on a ringing SCL fall is data (the internal SDA hold, about 130 ns at
   // the pins), and a 50 ns spike just after a START at tHD;STA 260 ns leaves the START.
@@ -174,8 +174,8 @@ module trl_i2c_target
   );
 
   // Levels before the edge decide. An SDA edge with SCL high and not falling opens a candidate;
-  // it takes effect COND_HOLD cycles later, or at once when a second SDA edge comes first. An SCL
-  // fall before then makes it a data change. start_cond and stop_cond are the confirmed ones.
+  // a second SDA edge confirms it at once, an SCL fall first makes it data. start_cond and
+  // stop_cond are the confirmed ones.
   assign scl_rise = scl_edge && !scl;
   assign scl_fall = scl_edge && scl;
   assign cond_edge = sda_edge && scl && !scl_fall;

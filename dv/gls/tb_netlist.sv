@@ -1,7 +1,6 @@
 // Icarus bench on a netlist (a routed block, or the synthesized top) with the ASAP7 cell models, from
 // unknown flop values: X-start (outputs and copy flops known after reset) and one-copy upsets (outputs
 // against an unflipped twin, or with one instance, the top, against a recorded run without flips).
-// An I2C target block gets I2C transfers to its address and a register-bus responder, not random pins.
 `timescale 1ns / 10ps
 module tb_netlist;
   localparam int unsigned RESET_CYCLES = 8;
@@ -22,11 +21,11 @@ module tb_netlist;
   // SCL fall. Cycles of the core clock.
   localparam int unsigned SCL_LOW = 40;
   localparam int unsigned SCL_HIGH = 28;
-  // START, repeated START and STOP: SCL high this long after the SDA edge, and the bus idle this long
-  // after reset. An SDA edge is a START or STOP only if the filtered SCL stays high for the next 64
-  // cycles (Interface specification, Slow control): 68 at the pins, as the filtered SDA edge comes
-  // 30 cycles after the pin's and the filtered SCL fall 26; 128 leaves 60 of margin.
-  localparam int unsigned COND_HOLD = 128;
+  // START, repeated START and STOP: SCL high at the pin this long after the SDA edge, and the bus idle
+  // this long after reset. An SDA edge is a START or STOP only if the filtered SCL stays high for the
+  // next 48 cycles (Interface specification, Slow control): 52 at the pins, as the filtered SDA edge
+  // comes 30 cycles after the pin's and the filtered SCL fall 26; 128 leaves 76 of margin.
+  localparam int unsigned BUS_COND_HOLD = 128;
   localparam int unsigned WRITE_FALL_PHASE = 9;  // byte 3's request then on phase 4 or 5, clear of 0 and 9
 
   logic clk = 1'b0;
@@ -171,7 +170,7 @@ module tb_netlist;
   // From the idle bus (both lines high).
   task automatic i2c_start();
     i2c_sda_ctl = 1'b0;
-    wait_cycles(COND_HOLD);
+    wait_cycles(BUS_COND_HOLD);
   endtask
 
   // From SCL high after an ACK slot; SDA released through the low phase, then tSU;STA.
@@ -182,10 +181,10 @@ module tb_netlist;
     i2c_scl = 1'b1;
     wait_cycles(SCL_HIGH);
     i2c_sda_ctl = 1'b0;
-    wait_cycles(COND_HOLD);
+    wait_cycles(BUS_COND_HOLD);
   endtask
 
-  // From SCL high after an ACK slot; the bus left idle for COND_HOLD.
+  // From SCL high after an ACK slot; the bus left idle for BUS_COND_HOLD.
   task automatic i2c_stop();
     i2c_scl = 1'b0;
     wait_cycles(SCL_LOW / 2);
@@ -194,7 +193,7 @@ module tb_netlist;
     i2c_scl = 1'b1;
     wait_cycles(SCL_HIGH);
     i2c_sda_ctl = 1'b1;
-    wait_cycles(COND_HOLD);
+    wait_cycles(BUS_COND_HOLD);
   endtask
 
   // START, address, pointer, one 32-bit word (little-endian), STOP; a NACK fails the run.
@@ -329,7 +328,7 @@ module tb_netlist;
   endtask
 
   task automatic i2c_traffic();
-    wait_cycles(COND_HOLD);  // out of reset the filters take the idle lines first
+    wait_cycles(BUS_COND_HOLD);  // out of reset the filters take the idle lines first
     while (!traffic_stop) i2c_transfer();
     traffic_done = 1;
   endtask
@@ -434,7 +433,7 @@ module tb_netlist;
     if (TOP_LEVEL) begin
       // ORBIT_LEN through the pins, the flips while it, BCR_VALUE and TRAIN_LEN are in use, then two
       // copies of one register (CONTROL_FLIP): that must change an output, or the stimulus is too weak.
-      wait_cycles(COND_HOLD);  // out of reset the filters take the idle lines first
+      wait_cycles(BUS_COND_HOLD);  // out of reset the filters take the idle lines first
       i2c_write_word(REG_ORBIT_LEN, 32'(ORBIT_LEN));
       @(posedge clk);
       for (int i = 0; i < NUM_UPSET_FLOPS; i++) begin

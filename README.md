@@ -94,7 +94,7 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 | figure | measured | make target, commit |
 |---|---|---|
 | tests | this landing (bc12e46, clean clone): top level 242 of 242 runs passed (178 small, 64 large), every frame against the model (5,343 s of simulator CPU); `model-test` 410 of 410; unit benches 15 of 15; lint and elab clean on both builds; known failures: none; `make test-long` (large build through the I2C pins) 3 of 3 on the RTL of c8ba35b (4,813 s of simulator CPU), not rerun | `make ci`, bc12e46; `make test-long`, RTL of c8ba35b |
-| accuracy | 100 % of latents within 1 LSB of the double path (172,512 of 172,512, seeds 1 and 2; target 99.5 %), on the SIGNED context rule of the test plan's generator rules, threshold 0, with its calibration (Test plan, accuracy) | `make test` (`large/accuracy`), c8ba35b |
+| accuracy | 100 % of latents within 1 LSB of the double path (172,512 of 172,512, seeds 1 and 2; target 99.5 %), on the SIGNED context rule of the test plan's generator rules, threshold 0, with the accuracy test's calibration (Test plan, Tests: accuracy) | `make test` (`large/accuracy`), c8ba35b |
 | coverage | lines 802/838, 95.7 %; branches 567/584, 97.1 %; every unit 90 % or more (trl_ctx 97.0 / 95.5 %, the register file 95.5 / 95.7 %, shared logic 91.1 % of lines); cover bins 879 hit, 5 excluded (with reasons), 0 neither | `make coverage`, bc12e46 |
 | formal | 17 of 17 PASS, 736 s in CI (beside one place-and-route run); the two long proofs PASS, 72 s and 220 s, on the RTL of 225003e, not rerun | `make formal`, bc12e46; `make formal-ctx-long`, RTL of 225003e |
 | mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived, on a clean clone of fe88e7e (6 jobs); in the clean-clone CI of bc12e46 M40 had no verdict (its line, moved to a port connection, had no schema form) and now names a line that has one; three drawn lines not rows (Known issues) | `make mutants`, fe88e7e; `.ci/run`, bc12e46 |
