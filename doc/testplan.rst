@@ -120,7 +120,8 @@ i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): 
                     pins by the Slow control rules (two-flop synchronizer, level after 24
                     equal samples, the first out of reset with no edge, SDA 4 cycles behind
                     SCL; START, repeated START, STOP taking effect after 48 cycles of SCL
-                    high, an SCL fall before that making the edge data; no SDA drive before
+                    high, an SCL fall before that making the edge data, a second SDA edge
+                    before that making the first take effect at once; no SDA drive before
                     the first START after reset; 7-bit address; pointer, 32-bit little-endian words) and compares the
                     DUT's outputs 2 cycles late: every byte 3 of our write gives exactly one
                     write request at the pointer with {d3, d2, d1, d0}, answered before its
@@ -757,6 +758,21 @@ its window also 64, the I2C checker (``a_ack_own``, seeds 1, 2) or the controlle
 pulling SDA in the address R byte, seed 3) fails first, in the 41 ns case, and ``all``, ``cut``,
 ``ring`` and ``reset_foreign`` pass; with no bound checker the bench fails every case from 41 ns
 on (40 ns passes).
+
+Its part ``double_edge``, also a run of its own, makes two to four SDA edges in one SCL-high time,
+each 26..45 cycles after the one before, drawn per case (the filter passes a level held 24
+samples; the second edge falls inside the first's 48-cycle window): on the idle bus START, STOP
+and START, STOP, START; at the end of a write 0..3 bytes into a word, STOP, START with the SDA
+rise at tSU;STO or 0..50 ns after SCL's (a repeated START whose SDA rises late), START, STOP, and
+each run on to 3 and 4 edges once; inside byte 0..3 of a word after 1..8 of its bits; a read
+ended by STOP, START in the controller's ACK slot of byte 0..3 and by START, STOP in its NACK slot:
+35 close edges. Checked against the first condition: PARTIAL_STOP after STOP, START and
+PARTIAL_RSTART after START, STOP, at the word, no write request; the pointer at the word (after a read's byte 3 at the next word, not read); the address
+byte ACKed after a START in force; each case followed by a read, then the basic and partial parts.
+Checker covers ``c_start_at_second_edge``, ``c_stop_at_second_edge`` (17 and 18 on seed 1).
+Self-check on a scratch copy of the checker, seeds 1..3: with a second edge that cancels the first
+it fails ``a_err_expected`` (the first PARTIAL_STOP), with one ignored while the first waits
+``a_no_drive_low``.
 
 Refused context-window reads
 ----------------------------

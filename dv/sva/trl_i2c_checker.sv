@@ -1015,6 +1015,11 @@ module trl_i2c_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) cond_due && !cond_start_q);
   c_cond_cut :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cond_cut);
+  // a second SDA edge within the window makes the first take effect at once
+  c_start_at_second_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_c && !cond_due);
+  c_stop_at_second_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stop_c && !cond_due);
 
   // ================================================================ watchdog
   a_wdog_trip_due :

@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 // I2C controller BFM at the Fast-mode Plus limits (zero data hold, minimum setup, tLOW and tHIGH
 // at their minima, optional 50 ns spikes on both lines, a ringing SCL fall, an SDA spike after a
-// START), shared by the unit and top-level benches; it can also play another target on the bus.
+// START, SDA edges close together with SCL high), shared by the unit and top-level benches; it can
+// also play another target on the bus.
 /* verilator lint_off ZERODLY */  // run-time delays; a spike offset may be 0, so #0 scheduling is wanted
 // Tasks not inlined: inlined, every transfer in a bench test carried its own copy of every bit
 // slot (tens of MB of C++). They use the module's variables, hence IMPURE.
@@ -85,6 +86,9 @@ module tb_i2c_ctrl (
   int n_start_spikes = 0;  // not in n_spikes
   realtime start_spike_min = 0;  // offsets used, ns
   realtime start_spike_max = 0;
+  int n_close_edges = 0;  // SDA edges of sda_edges after the first, each gap after the one before
+  realtime close_gap_min = 0;  // their gaps, ns
+  realtime close_gap_max = 0;
   int ring_sda_edge = 0;  // SDA at the last ringing fall of a bit slot: 1 rose, -1 fell, 0 kept
   bit in_pause = 0;
   realtime tvd_max[CAT_COUNT];
@@ -401,6 +405,62 @@ module tb_i2c_ctrl (
       busy = 0;
       #(T_BUF + jitter());
     end
+  endtask
+
+  // n_edges SDA edges in the present SCL-high time, gap apart, from the controller's SDA level (low:
+  // the first rises, a STOP). Within the 48-cycle window a second edge makes the first take effect
+  // at once (Slow control, Line conditioning). Then tHD;STA if the last edge left SDA low (a START:
+  // the caller sends the address byte), else the bus-free time.
+  task automatic sda_edges(input int n_edges, input realtime gap);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < n_edges; i++) begin
+      if (i > 0) begin
+        #(gap);
+        if (n_close_edges == 0 || gap < close_gap_min) close_gap_min = gap;
+        if (n_close_edges == 0 || gap > close_gap_max) close_gap_max = gap;
+        n_close_edges++;
+      end
+      sda_ctl = !sda_ctl;
+      n_conds++;
+    end
+    if (!sda_ctl) begin
+      busy = 1;
+      start_hold();
+    end else begin
+      busy = 0;
+      #(T_BUF + jitter());
+    end
+  endtask
+
+  // sda_edges after an SCL-high slot, with a clock of their own: SCL low with SDA low (first_stop)
+  // or released, then SCL high for setup before the first edge (tSU;STO or tSU;STA, or less: an SDA
+  // rise soon after SCL's is a STOP all the same).
+  task automatic cond_edges(input bit first_stop, input int n_edges, input realtime gap,
+                            input realtime setup);
+    /*verilator no_inline_task*/
+    realtime ring_ns;
+    bit rings;
+    rings = fall_rings();
+    scl_ctl = 1'b0;
+    drive_allowed = 0;
+    sda_ctl = !first_stop;
+    ring_ns = 0.0;
+    if (rings) ring(ring_ns);
+    #(T_LOW - ring_ns + jitter());
+    scl_ctl = 1'b1;
+    #(setup);
+    sda_edges(n_edges, gap);
+  endtask
+
+  // A byte cut after its n most significant bits (1..8) by sda_edges in the SCL-high time of bit
+  // 8 - n, sent as 0 when first_stop, else 1 (as cut_byte).
+  task automatic cut_byte_edges(input logic [7:0] b, input int n, input bit first_stop,
+                                input int n_edges, input realtime gap);
+    /*verilator no_inline_task*/
+    bit seen;
+    for (int i = 7; i > 8 - n; i--) bit_slot(b[i], 1'b1, CAT_ACK, seen);
+    bit_slot(!first_stop, 1'b1, CAT_ACK, seen);
+    sda_edges(n_edges, gap);
   endtask
 
   // Byte from the target, then the controller's ACK (1) or NACK (0).

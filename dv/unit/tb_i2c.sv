@@ -1,13 +1,14 @@
 // trl_i2c_target unit bench: the shared Fast-mode Plus controller (tb_i2c_ctrl) and a register-bus
 // responder that refuses some addresses; expected values from the bench's own bookkeeping.
-// +seed=<n> (1), +test=<name> (all: every part but cut, ring, reset_foreign and start_spike),
-// +spike_pct=<0..100> (30), +txns=<n> (60).
+// +seed=<n> (1), +test=<name> (all: every part but cut, ring, reset_foreign, start_spike and
+// double_edge), +spike_pct=<0..100> (30), +txns=<n> (60).
 module tb_i2c;
   import trl_pkg::*;
 
   // the controller's figures the bench needs, ns
   localparam realtime T_HIGH = 260.0;
   localparam realtime T_BUF = 500.0;
+  localparam realtime T_SU_STO = 260.0;  // and tSU;STA
   localparam realtime T_CLK = 2.5;
 
   localparam int unsigned WDOG_CYCLES = 1 << 20;
@@ -292,9 +293,14 @@ module tb_i2c;
 
   // [addr W][ptr hi][ptr lo][data bytes]; ends with STOP, or with a repeated START when rstart
   // (the caller continues with the address byte). upset_word: flip a held byte of that word.
-  // cut_bits >= 0: the last data byte is cut after that many bits (u_ctrl.cut_byte).
+  // cut_bits >= 0: the last data byte is cut after that many bits (u_ctrl.cut_byte). n_edges > 0:
+  // the end is that many SDA edges gap apart instead (u_ctrl.cond_edges, u_ctrl.cut_byte_edges),
+  // the first a repeated START when rstart, else a STOP; a START is in force after them when
+  // n_edges is odd with rstart or even without (the caller continues with the address byte).
   task automatic write_txn(input int ptr, input logic [7:0] data[$], input bit rstart = 0,
-                           input int upset_word = -1, input int cut_bits = -1);
+                           input int upset_word = -1, input int cut_bits = -1,
+                           input int n_edges = 0, input realtime gap = 0.0,
+                           input realtime setup = 0.0);
     /*verilator no_inline_task*/
     bit ack;
     logic [31:0] word;
@@ -341,14 +347,21 @@ module tb_i2c;
                           1'b0});
       n_partial++;
     end
-    if (cut_bits > 0) u_ctrl.cut_byte(data[n_whole], cut_bits, rstart);
+    if (n_edges > 0 && cut_bits > 0)
+      u_ctrl.cut_byte_edges(data[n_whole], cut_bits, !rstart, n_edges, gap);
+    else if (n_edges > 0) u_ctrl.cond_edges(!rstart, n_edges, gap, setup);
+    else if (cut_bits > 0) u_ctrl.cut_byte(data[n_whole], cut_bits, rstart);
     else if (rstart) u_ctrl.rstart_cond();
     else u_ctrl.stop_cond();
   endtask
 
   // [addr R] and n bytes from the pointer, the last one NACKed, then STOP. after_rstart: the
-  // START was the caller's repeated START.
-  task automatic read_txn(input int n, input bit after_rstart = 0);
+  // START was the caller's repeated START. n_edges > 0: the end is that many SDA edges gap apart
+  // in the last byte's ACK slot instead (u_ctrl.sda_edges), the first a STOP when last_ack (the
+  // last byte ACKed, SDA low), else a START; no SCL fall ends that slot, so no further word is
+  // read.
+  task automatic read_txn(input int n, input bit after_rstart = 0, input bit last_ack = 0,
+                          input int n_edges = 0, input realtime gap = 0.0);
     /*verilator no_inline_task*/
     bit ack;
     logic [7:0] b;
@@ -362,7 +375,7 @@ module tb_i2c;
         exp_req_q.push_back('{1'b0, bfm_ptr, 0});
         word = exp_read(bfm_ptr);
       end
-      u_ctrl.recv_byte(b, i != n - 1, i % 4 == 0);
+      u_ctrl.recv_byte(b, i != n - 1 || last_ack, i % 4 == 0);
       if (b != 8'(word >> (8 * (i % 4))))
         fail($sformatf(
              "read byte %0d of the word at %04h: %02h, expected %02h",
@@ -376,7 +389,8 @@ module tb_i2c;
         n_words_read++;
       end
     end
-    u_ctrl.stop_cond();
+    if (n_edges > 0) u_ctrl.sda_edges(n_edges, gap);
+    else u_ctrl.stop_cond();
   endtask
 
   // [addr W][ptr hi][ptr lo] and a repeated START: the caller reads next.
@@ -902,6 +916,92 @@ module tb_i2c;
       fail($sformatf("%0d START spikes", u_ctrl.n_start_spikes - spikes_before));
   endtask
 
+  // Gap of close SDA edges: 26..45 cycles at the pins, plus up to one. The filter passes a level
+  // held 24 samples, and the second filtered edge falls inside the first's 48-cycle window.
+  function automatic realtime edge_gap();
+    return real'(26 + rnd(20)) * T_CLK + real'(rnd(2500)) / 1000.0;
+  endfunction
+
+  // SCL high before the first edge: tSU;STO (tSU;STA) plus up to a cycle, or 0..50 ns (short).
+  function automatic realtime edge_setup(input bit short);
+    if (short) return real'(rnd(50001)) / 1000.0;
+    return T_SU_STO + real'(rnd(2500)) / 1000.0;
+  endfunction
+
+  // Two to four SDA edges in one SCL-high time, the gap drawn per case (Slow control, Line
+  // conditioning: a second edge within the 48 cycles makes the first take effect at once; it
+  // waits its own 48). Each case is checked by what its conditions do (partial-word report and its
+  // code, the pointer, no request for a cut word, the address byte after a START in force) and
+  // followed by a transfer; then the basic and partial parts.
+  task automatic test_double_edge();
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    bit rstart;
+    int close_before;
+    close_before = u_ctrl.n_close_edges;
+    // idle bus: START, STOP (nothing happens); START, STOP, START (the address byte follows)
+    for (int k = 0; k < 2; k++) begin
+      u_ctrl.sda_edges(2, edge_gap());
+      random_data(data, 4);
+      write_txn(pick_ptr(), data);
+      u_ctrl.sda_edges(3, edge_gap());
+      read_txn(1 + rnd(8), 1);
+      settle("idle bus, close SDA edges");
+    end
+    // end of a write, m bytes into a word after 0 or 1 whole words: STOP, START, the STOP's SDA
+    // rise tSU;STO or 0..50 ns after SCL's (a repeated START whose SDA rises late): PARTIAL_STOP,
+    // not PARTIAL_RSTART; the address byte follows, and the read is at the word
+    for (int m = 0; m < 4; m++) begin
+      for (int late = 0; late < 2; late++) begin
+        random_data(data, 4 * rnd(2) + m);
+        write_txn(pick_ptr(), data, 0, -1, -1, 2, edge_gap(), edge_setup(late == 1));
+        read_txn(1 + rnd(8), 1);
+        settle($sformatf("STOP then START after %0d bytes of a word", m));
+      end
+    end
+    // START, STOP: PARTIAL_RSTART; a new transfer reads at the word
+    for (int m = 0; m < 4; m++) begin
+      random_data(data, 4 * rnd(2) + m);
+      write_txn(pick_ptr(), data, 1, -1, -1, 2, edge_gap(), edge_setup(0));
+      read_txn(1 + rnd(8));
+      settle($sformatf("START then STOP after %0d bytes of a word", m));
+    end
+    // START, STOP, START (PARTIAL_RSTART) and STOP, START, STOP, START (PARTIAL_STOP)
+    random_data(data, 4 * rnd(2) + 1 + rnd(3));
+    write_txn(pick_ptr(), data, 1, -1, -1, 3, edge_gap(), edge_setup(0));
+    read_txn(1 + rnd(8), 1);
+    random_data(data, 4 * rnd(2) + 1 + rnd(3));
+    write_txn(pick_ptr(), data, 0, -1, -1, 4, edge_gap(), edge_setup(rnd(2) == 1));
+    read_txn(1 + rnd(8), 1);
+    settle("three and four edges at the end of a write");
+    // inside byte i of a word after 1..8 of its bits (8: in bit 0, before its ACK slot): the byte
+    // is dropped, i bytes count
+    for (int i = 0; i < 4; i++) begin
+      rstart = rnd(2) == 1;
+      random_data(data, 4 * rnd(2) + i + 1);
+      write_txn(pick_ptr(), data, rstart, -1, 1 + rnd(8), 2, edge_gap());
+      read_txn(1 + rnd(8), !rstart);
+      settle($sformatf("%s inside byte %0d", rstart ? "START then STOP" : "STOP then START", i));
+    end
+    // a read ended in the controller's ACK slot of byte k by STOP, START (the pointer stays at the
+    // word, read again after the START; after byte 3 it is at the next word, not read before),
+    // and in its NACK slot by START, STOP
+    for (int k = 0; k < 4; k++) begin
+      point_rstart(pick_ptr());
+      read_txn(4 * rnd(2) + k + 1, 1, 1, 2, edge_gap());
+      read_txn(1 + rnd(8), 1);
+      point_rstart(pick_ptr());
+      read_txn(4 * rnd(2) + k + 1, 1, 0, 2, edge_gap());
+      read_txn(1 + rnd(8));
+      settle($sformatf("read ended in the ACK and NACK slots of byte %0d", k));
+    end
+    test_basic();
+    test_partial();
+    // 2 x 3 idle, 8 + 4 + 2 + 3 ends of a write, 4 cut bytes, 8 reads
+    if (u_ctrl.n_close_edges - close_before != 35)
+      fail($sformatf("%0d close SDA edges, 35 expected", u_ctrl.n_close_edges - close_before));
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -939,6 +1039,7 @@ module tb_i2c;
     if (test_name == "ring") test_ring();
     if (test_name == "reset_foreign") test_reset_foreign();
     if (test_name == "start_spike") test_start_spike();
+    if (test_name == "double_edge") test_double_edge();
 
     // the responder's store equals the BFM's expectation
     foreach (exp_mem[a]) begin
@@ -968,6 +1069,13 @@ module tb_i2c;
           u_ctrl.n_start_spikes,
           u_ctrl.start_spike_min,
           u_ctrl.start_spike_max
+      );
+    if (u_ctrl.n_close_edges != 0)
+      $display(
+          "tb_i2c close SDA edges n=%0d, %0.3f..%0.3f ns after the one before",
+          u_ctrl.n_close_edges,
+          u_ctrl.close_gap_min,
+          u_ctrl.close_gap_max
       );
     $display(
         "tb_i2c seed=%0d test=%s address=%02h words written=%0d refused=%0d read=%0d partial=%0d cuts=%0d ignored=%0d requests=%0d spikes=%0d rings=%0d resets=%0d upsets=%0d mismatch_cycles=%0d scl_edges=%0d errors=%0d %s",
