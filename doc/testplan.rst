@@ -739,6 +739,16 @@ i2c_scl_ring       small  zero hold on a ringing SCL fall (back high 8..40 ns fr
                           (SDA falls; 0x02345679 on the pins); 20 random configuration writes and
                           reads through the pins with every fall ringing, 50 ns spikes in 30 % of
                           the windows for the second half; every answer against the model
+i2c_double_edge    small  two SDA edges 26..45 cycles apart, SCL held high (the report given to
+                          the model at the second), three rounds on a TEST_PATTERN word: STOP,
+                          START after 1..3 bytes (PARTIAL_STOP at the word), a read of 1..4
+                          bytes ended by STOP, START in its last ACK slot, one of 1 byte ended by
+                          START, STOP in its NACK slot (both at the word, the second at the next
+                          one after 4 bytes); START, STOP after 1..3 bytes (PARTIAL_RSTART), a
+                          read from the pointer at the word; the word unwritten; then a word
+                          written and read back through the pins. Covers
+                          ``c_start_at_second_edge``, ``c_stop_at_second_edge`` of the top
+                          instance: 6 each on seeds 1 and 2
 =================  =====  ========================================================================
 
 The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, broken and random
@@ -809,8 +819,8 @@ test                                       path        why
 i2c_*                                      I2C         the pins are the subject; sweep by backdoor
 i2c_cover, i2c_wdog_high                   I2C,        the transfers under test on the pins, the
                                            backdoor    set-up and checks by backdoor: cost
-i2c_reset_foreign, i2c_scl_ring            I2C,        the transfers under test on the pins,
-                                           backdoor    set-up and read-backs by backdoor
+i2c_reset_foreign, i2c_scl_ring,           I2C,        the transfers under test on the pins,
+i2c_double_edge                            backdoor    set-up and read-backs by backdoor
 smoke                                      I2C small,  no access but the sweep: the bus engine
                                            backdoor    drives reg_bus, the monitor sees nothing
                                            large
