@@ -122,7 +122,8 @@ i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): 
                     pins by the Slow control rules (two-flop synchronizer, level after 24
                     equal samples, the first out of reset with no edge, SDA 4 cycles behind
                     SCL; START, repeated START, STOP taking effect after 48 cycles of SCL
-                    high, an SCL fall before that making the edge data; no SDA drive before
+                    high, an SCL fall before that making the edge data, a second SDA edge
+                    before that making the first take effect at once; no SDA drive before
                     the first START after reset; 7-bit address; pointer, 32-bit little-endian words) and compares the
                     DUT's outputs 2 cycles late: every byte 3 of our write gives exactly one
                     write request at the pointer with {d3, d2, d1, d0}, answered before its
@@ -741,6 +742,16 @@ i2c_scl_ring       small  zero hold on a ringing SCL fall (back high 8..40 ns fr
                           (SDA falls; 0x02345679 on the pins); 20 random configuration writes and
                           reads through the pins with every fall ringing, 50 ns spikes in 30 % of
                           the windows for the second half; every answer against the model
+i2c_double_edge    small  two SDA edges 26..45 cycles apart, SCL held high (the report given to
+                          the model at the second), three rounds on a TEST_PATTERN word: STOP,
+                          START after 1..3 bytes (PARTIAL_STOP at the word), a read of 1..4
+                          bytes ended by STOP, START in its last ACK slot, one of 1 byte ended by
+                          START, STOP in its NACK slot (both at the word, the second at the next
+                          one after 4 bytes); START, STOP after 1..3 bytes (PARTIAL_RSTART), a
+                          read from the pointer at the word; the word unwritten; then a word
+                          written and read back through the pins. Covers
+                          ``c_start_at_second_edge``, ``c_stop_at_second_edge`` of the top
+                          instance: 6 each on seeds 1 and 2
 =================  =====  ========================================================================
 
 The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, broken and random
@@ -756,6 +767,21 @@ in the responder after each read; then its basic, partial and random parts with 
 per condition. Every request, ACK, read byte and report against the bench's bookkeeping as in
 the other parts. On a scratch copy with a 64-cycle window in trl_i2c_target the part fails
 from the 41 ns case, with the checkers bound or not (40 ns passes).
+
+Its part ``double_edge``, also a run of its own, makes two to four SDA edges in one SCL-high time,
+each 26..45 cycles after the one before, drawn per case (the filter passes a level held 24
+samples; the second edge falls inside the first's 48-cycle window): on the idle bus START, STOP
+and START, STOP, START; at the end of a write 0..3 bytes into a word, STOP, START with the SDA
+rise at tSU;STO or 0..50 ns after SCL's (a repeated START whose SDA rises late), START, STOP, and
+each run on to 3 and 4 edges once; inside byte 0..3 of a word after 1..8 of its bits; a read
+ended by STOP, START in the controller's ACK slot of byte 0..3 and by START, STOP in its NACK slot:
+35 close edges. Checked against the first condition: PARTIAL_STOP after STOP, START and
+PARTIAL_RSTART after START, STOP, at the word, no write request; the pointer at the word (after a read's byte 3 at the next word, not read); the address
+byte ACKed after a START in force; each case followed by a read, then the basic and partial parts.
+Checker covers ``c_start_at_second_edge``, ``c_stop_at_second_edge`` (17 and 18 on seed 1).
+Self-check on a scratch copy of the checker, seeds 1..3: with a second edge that cancels the first
+it fails ``a_err_expected`` (the first PARTIAL_STOP), with one ignored while the first waits
+``a_no_drive_low``.
 
 Refused context-window reads
 ----------------------------
@@ -792,8 +818,8 @@ test                                       path        why
 i2c_*                                      I2C         the pins are the subject; sweep by backdoor
 i2c_cover, i2c_wdog_high                   I2C,        the transfers under test on the pins, the
                                            backdoor    set-up and checks by backdoor: cost
-i2c_reset_foreign, i2c_scl_ring            I2C,        the transfers under test on the pins,
-                                           backdoor    set-up and read-backs by backdoor
+i2c_reset_foreign, i2c_scl_ring,           I2C,        the transfers under test on the pins,
+i2c_double_edge                            backdoor    set-up and read-backs by backdoor
 smoke                                      I2C small,  no access but the sweep: the bus engine
                                            backdoor    drives reg_bus, the monitor sees nothing
                                            large
