@@ -21,10 +21,10 @@ module tb_netlist;
   // SCL fall. Cycles of the core clock.
   localparam int unsigned SCL_LOW = 40;
   localparam int unsigned SCL_HIGH = 28;
-  // START, repeated START and STOP: SCL high at the pin this long after the SDA edge, and the bus idle
-  // this long after reset. An SDA edge is a START or STOP only if the filtered SCL stays high for the
-  // next 48 cycles (Interface specification, Slow control): 52 at the pins, as the filtered SDA edge
-  // comes 30 cycles after the pin's and the filtered SCL fall 26; 128 leaves 76 of margin.
+  // START, repeated START and STOP: SCL high at the pin this long after the SDA edge, and the bus
+  // idle this long after reset. An SDA edge is a START or STOP only if the filtered SCL stays high
+  // for the next 48 cycles (Interface specification, Slow control): 52 at the pins, as the filtered
+  // SDA edge comes 30 cycles after the pin's and the filtered SCL fall 26; 128 leaves 76 of margin.
   localparam int unsigned BUS_COND_HOLD = 128;
   localparam int unsigned WRITE_FALL_PHASE = 9;  // byte 3's request then on phase 4 or 5, clear of 0 and 9
 

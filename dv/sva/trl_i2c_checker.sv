@@ -686,7 +686,7 @@ module trl_i2c_checker
     );
   endfunction
 
-  // Out of reset the target waits for a START (Slow control, line conditioning).
+  // Out of reset the target waits for a START (Interface specification, Slow control).
   logic joined_q;  // a START taken since reset
 
   always_ff @(posedge clk_i) begin

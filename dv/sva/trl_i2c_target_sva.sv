@@ -38,8 +38,8 @@ module trl_i2c_target_sva
   localparam int unsigned COND_HOLD = 48;  // cycles of SCL high after a START or STOP edge
   localparam int unsigned AGE_MAX = 2 * COND_HOLD;
 
-  // The last SDA edge (Slow control, Line conditioning): whether it came with SCL high and not
-  // falling, its direction, the cycles since, an SCL fall since, and a condition taken since.
+  // The last SDA edge (Interface specification, Slow control): whether it came with SCL high and
+  // not falling, its direction, the cycles since, an SCL fall since, and a condition taken since.
   logic        edge_high;
   logic        cond;
   logic        last_high_q;

@@ -407,10 +407,10 @@ module tb_i2c_ctrl (
     end
   endtask
 
-  // n_edges SDA edges in the present SCL-high time, gap apart, from the controller's SDA level (low:
-  // the first rises, a STOP). Within the 48-cycle window a second edge makes the first take effect
-  // at once (Slow control, Line conditioning). Then tHD;STA if the last edge left SDA low (a START:
-  // the caller sends the address byte), else the bus-free time.
+  // n_edges SDA edges in the present SCL-high time, gap apart, from the controller's SDA level
+  // (low: the first rises, a STOP). Within the 48-cycle window a second edge makes the first take
+  // effect at once (Interface specification, Slow control). Then tHD;STA if the last edge left SDA
+  // low (a START: the caller sends the address byte), else the bus-free time.
   task automatic sda_edges(input int n_edges, input realtime gap);
     /*verilator no_inline_task*/
     for (int i = 0; i < n_edges; i++) begin

@@ -1,4 +1,4 @@
-// Top-level tests of the I2C target's line conditioning (Slow control, Line conditioning): a
+// Top-level tests of the I2C target's line conditioning (Interface specification, Slow control): a
 // reset inside another device's transfer, zero-hold SDA changes on ringing SCL falls, two SDA
 // edges within one START/STOP window.
 
@@ -82,7 +82,7 @@ endtask
 // address W] [pointer 0x0008, CTRL] [0x03A55A01]. The slot opened by fall number fall of that
 // transfer (tb_i2c_ctrl other_read_txn) holds SCL high (low: held_low) for offset + n_low + 100
 // cycles, rst_ni low for n_low cycles offset cycles into it. A transfer under way when reset ends
-// is not joined (Slow control, Line conditioning): i2c_sda_oe_o 0 throughout, no register-bus
+// is not joined (Interface specification, Slow control): i2c_sda_oe_o 0 throughout, no register-bus
 // request; the banks are loaded and the block locked meanwhile, every frame after against the
 // model; then CTRL reads 0 by backdoor and through the pins.
 task automatic line_reset_case(input int fall, input bit held_low, input int offset,
@@ -172,12 +172,13 @@ task automatic test_i2c_reset_foreign();
 endtask
 
 // ---------------------------------------------------------------- ringing SCL falls
-// Zero hold with a ringing SCL fall (Slow control, Line conditioning: an SDA change is data when
-// SCL falls within the START/STOP window after it). A write of 0x00000025 to CTRL whose data byte 0 bit 2 rises
-// on a ringing fall; a read of a TEST_PATTERN word holding 0x12345679 whose byte 0 the controller
-// ACKs (SDA falls: bit 0 of 0x79 is 1) on a ringing fall; then random configuration writes and
-// reads through the pins with every fall ringing, 50 ns spikes in 30 % of the windows for the
-// second half. Every answer against the model; set-up and read-backs of the two cases by backdoor.
+// Zero hold with a ringing SCL fall (Interface specification, Slow control: an SDA change is data
+// when SCL falls within the START/STOP window after it). A write of 0x00000025 to CTRL whose data
+// byte 0 bit 2 rises on a ringing fall; a read of a TEST_PATTERN word holding 0x12345679 whose byte
+// 0 the controller ACKs (SDA falls: bit 0 of 0x79 is 1) on a ringing fall; then random
+// configuration writes and reads through the pins with every fall ringing, 50 ns spikes in 30 % of
+// the windows for the second half. Every answer against the model; set-up and read-backs of the two
+// cases by backdoor.
 task automatic line_ring_edge(input int want, input string what);
   /*verilator no_inline_task*/
   if (u_i2c_ctrl.ring_sda_edge != want)

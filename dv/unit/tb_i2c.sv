@@ -1,7 +1,5 @@
 // trl_i2c_target unit bench: the shared Fast-mode Plus controller (tb_i2c_ctrl) and a register-bus
 // responder that refuses some addresses; expected values from the bench's own bookkeeping.
-// +seed=<n> (1), +test=<name> (all: every part but cut, ring, reset_foreign, start_spike and
-// double_edge), +spike_pct=<0..100> (30), +txns=<n> (60).
 module tb_i2c;
   import trl_pkg::*;
 
@@ -716,10 +714,11 @@ module tb_i2c;
     end
   endtask
 
-  // Zero-hold SDA changes on ringing SCL falls (Slow control, Line conditioning: an SDA change is
-  // data when SCL falls within the START/STOP window after it). Byte 0 = 0x25 of a word: bit 2 rises on a ringing
-  // fall; a read of a word with byte 0 = 0x79: the controller's ACK of byte 0 pulls SDA on a
-  // ringing fall; then the basic, partial, broken and random parts with every fall ringing.
+  // Zero-hold SDA changes on ringing SCL falls (Interface specification, Slow control: an SDA
+  // change is data when SCL falls within the START/STOP window after it). Byte 0 = 0x25 of a word:
+  // bit 2 rises on a ringing fall; a read of a word with byte 0 = 0x79: the controller's ACK of
+  // byte 0 pulls SDA on a ringing fall; then the basic, partial, broken and random parts with every
+  // fall ringing.
   task automatic test_ring();
     /*verilator no_inline_task*/
     int p;
@@ -770,9 +769,9 @@ module tb_i2c;
   endtask
 
   // A read from another device (the bench playing it) whose data bytes spell [own address W]
-  // [pointer 0x0008] [word 0x03A55A01], with a reset in the slot opened by fall number fall of
-  // that transfer (other_read_txn), in its SCL-high phase or its low one: the target stays off
-  // SDA, makes no request and no report (Slow control, Line conditioning); then a read of the word
+  // [pointer 0x0008] [word 0x03A55A01], with a reset in the slot opened by fall number fall of that
+  // transfer (other_read_txn), in its SCL-high phase or its low one: the target stays off SDA,
+  // makes no request and no report (Interface specification, Slow control); then a read of the word
   // and a write to it work.
   task automatic reset_foreign_case(input int fall, input bit low, input int offset,
                                     input int n_low);
@@ -1005,6 +1004,7 @@ module tb_i2c;
   // ---------------------------------------------------------------- main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // all: every part but cut, ring, reset_foreign, start_spike and double_edge
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("spike_pct=%d", spike_pct)) spike_pct = 30;
     if (!$value$plusargs("txns=%d", num_txns)) num_txns = 60;
