@@ -392,6 +392,7 @@ module trl_ctx_checker
   logic [CMD_SLOTS-1:0][DATA_BITS-1:0] cmd_data_q;
   logic [CMD_SLOTS-1:0][1:0] cmd_abort_q;  // as rq_abort_q
   logic abort_pend;
+  logic abort_held;  // ... but for one requested on a SWAP step's own cycle: its answer decides
 
   function automatic logic is_ctx_addr(input logic [REG_ADDR_BITS-1:0] a);
     return (a >= REG_CTX_CMD && a <= REG_CTX_RSVD + 3) || (a >= REG_CTX_WIN && a < CTX_SPACE_END);
@@ -610,8 +611,12 @@ module trl_ctx_checker
 
   always_comb begin
     abort_pend = rq_pend_q && rq_abort_q != 2'd0;
+    abort_held = rq_pend_q && !rq_due_q && rq_abort_q != 2'd0;
     for (int i = 0; i < CMD_SLOTS; i++) begin
-      if (cmd_pend_q[i] && cmd_abort_q[i] != 2'd0) abort_pend = 1'b1;
+      if (cmd_pend_q[i] && cmd_abort_q[i] != 2'd0) begin
+        abort_pend = 1'b1;
+        abort_held = 1'b1;
+      end
     end
   end
   // ================================================================ commit state runs
@@ -675,8 +680,9 @@ module trl_ctx_checker
 
   // ARMED at a step with BC = 0, at least one crossing after ARMED began (j >= k + 3), nothing
   // that aborts it: the step must SWAP. An ABORT or QUARANTINE of the target requested on the
-  // step's own cycle may be checked before the FSM's transition and block it; its answer then
-  // decides (a_no_swap_while_answered, a_swap_if_refused).
+  // step's own cycle may be checked before the FSM's transition and block it, or after it; its
+  // answer decides which (a_no_swap_while_answered, a_swap_if_refused), so a_no_swap_after_abort
+  // leaves it out.
   assign swap_due = st == CS_ARMED && step_now && bc_zero_next_i && run_len >= RUN_BITS'(CYCLES_PER_XING) &&
       !abort_pend && !stg_bad_run_q && stg_row_bad_q == '0 && !tainted_q &&
       !st_forced;
@@ -726,7 +732,7 @@ module trl_ctx_checker
 
   a_no_swap_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
-      st_enter && st == CS_SWAP |-> !abort_pend && !abort_applied_q)
+      st_enter && st == CS_SWAP |-> !abort_held && !abort_applied_q)
   else $error("SWAP entered with an ABORT or QUARANTINE of the target accepted before its step");
 
   a_abort_to_loading :
