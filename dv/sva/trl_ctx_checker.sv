@@ -364,7 +364,8 @@ module trl_ctx_checker
   logic [RUN_BITS-1:0] apply_age_q;  // cycles since the last command was applied
   logic [RUN_BITS-1:0] clr_age_q;  // cycles since the tracked clear's step
   logic [COMMIT_STATE_BITS-1:0] rq_state_q;  // state at the request
-  logic [1:0] rq_abort_q;  // 1 ABORT, 2 QUARANTINE of the target, requested in CHECKING or ARMED
+  logic [1:0] rq_abort_q;  // 1 ABORT, 2 QUARANTINE of the target, requested in CHECKING or ARMED;
+                           // 0 again for a step-cycle QUARANTINE whose step swapped
   logic rq_swap_q;  // SWAP entered while such a request was outstanding
   logic rq_due_q;  // ... requested on the cycle of a step that was to SWAP
   logic rq_locked_q;  // requested while locked: an answer after a forced value still counts
@@ -1362,7 +1363,12 @@ module trl_ctx_checker
           rq_after_clear_q <= 1'b0;
         end
         if (step_now && rq_steps_q != 2'd0) rq_steps_q <= rq_steps_q - 1'b1;
-        if (st_enter && st == CS_SWAP && rq_abort_q != 2'd0) rq_swap_q <= 1'b1;
+        // a QUARANTINE of the target requested on the step's own cycle and checked after its SWAP
+        // is a plain one (accepted either way); an ABORT then is refused, so it keeps its class
+        if (st_enter && st == CS_SWAP && rq_abort_q != 2'd0) begin
+          if (rq_due_q && rq_abort_q == 2'd2) rq_abort_q <= 2'd0;
+          else rq_swap_q <= 1'b1;
+        end
       end
       // response: an accepted write holds the buffer, an accepted command waits for its step
       if (forced) wb_valid_q <= 1'b0;  // a pending write commits on the next cycle (Phase restart)
@@ -1430,7 +1436,8 @@ module trl_ctx_checker
     end
   end
 
-  // An ABORT or QUARANTINE of the target stops the SWAP from the cycle it is accepted.
+  // An ABORT or QUARANTINE of the target stops the SWAP from the cycle it is accepted (but for a
+  // QUARANTINE on a SWAP step's own cycle checked after that step's SWAP: rq_abort_q).
   a_no_swap_while_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
       rsp_valid_i && rq_pend_q && rq_abort_q != 2'd0 && rsp_ok_i |-> !rq_swap_q)
