@@ -364,7 +364,8 @@ module trl_ctx_checker
   logic [RUN_BITS-1:0] apply_age_q;  // cycles since the last command was applied
   logic [RUN_BITS-1:0] clr_age_q;  // cycles since the tracked clear's step
   logic [COMMIT_STATE_BITS-1:0] rq_state_q;  // state at the request
-  logic [1:0] rq_abort_q;  // 1 ABORT, 2 QUARANTINE of the target, requested in CHECKING or ARMED
+  logic [1:0] rq_abort_q;  // 1 ABORT, 2 QUARANTINE of the target, requested in CHECKING or ARMED;
+                           // 0 again for a step-cycle QUARANTINE whose step swapped
   logic rq_swap_q;  // SWAP entered while such a request was outstanding
   logic rq_due_q;  // ... requested on the cycle of a step that was to SWAP
   logic rq_locked_q;  // requested while locked: an answer after a forced value still counts
@@ -392,6 +393,7 @@ module trl_ctx_checker
   logic [CMD_SLOTS-1:0][DATA_BITS-1:0] cmd_data_q;
   logic [CMD_SLOTS-1:0][1:0] cmd_abort_q;  // as rq_abort_q
   logic abort_pend;
+  logic abort_held;  // ... but for one requested on a SWAP step's own cycle: its answer decides
 
   function automatic logic is_ctx_addr(input logic [REG_ADDR_BITS-1:0] a);
     return (a >= REG_CTX_CMD && a <= REG_CTX_RSVD + 3) || (a >= REG_CTX_WIN && a < CTX_SPACE_END);
@@ -610,8 +612,12 @@ module trl_ctx_checker
 
   always_comb begin
     abort_pend = rq_pend_q && rq_abort_q != 2'd0;
+    abort_held = rq_pend_q && !rq_due_q && rq_abort_q != 2'd0;
     for (int i = 0; i < CMD_SLOTS; i++) begin
-      if (cmd_pend_q[i] && cmd_abort_q[i] != 2'd0) abort_pend = 1'b1;
+      if (cmd_pend_q[i] && cmd_abort_q[i] != 2'd0) begin
+        abort_pend = 1'b1;
+        abort_held = 1'b1;
+      end
     end
   end
   // ================================================================ commit state runs
@@ -675,8 +681,9 @@ module trl_ctx_checker
 
   // ARMED at a step with BC = 0, at least one crossing after ARMED began (j >= k + 3), nothing
   // that aborts it: the step must SWAP. An ABORT or QUARANTINE of the target requested on the
-  // step's own cycle may be checked before the FSM's transition and block it; its answer then
-  // decides (a_no_swap_while_answered, a_swap_if_refused).
+  // step's own cycle may be checked before the FSM's transition and block it, or after it; its
+  // answer decides which (a_no_swap_while_answered, a_swap_if_refused), so a_no_swap_after_abort
+  // leaves it out.
   assign swap_due = st == CS_ARMED && step_now && bc_zero_next_i && run_len >= RUN_BITS'(CYCLES_PER_XING) &&
       !abort_pend && !stg_bad_run_q && stg_row_bad_q == '0 && !tainted_q &&
       !st_forced;
@@ -726,7 +733,7 @@ module trl_ctx_checker
 
   a_no_swap_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
-      st_enter && st == CS_SWAP |-> !abort_pend && !abort_applied_q)
+      st_enter && st == CS_SWAP |-> !abort_held && !abort_applied_q)
   else $error("SWAP entered with an ABORT or QUARANTINE of the target accepted before its step");
 
   a_abort_to_loading :
@@ -1356,7 +1363,12 @@ module trl_ctx_checker
           rq_after_clear_q <= 1'b0;
         end
         if (step_now && rq_steps_q != 2'd0) rq_steps_q <= rq_steps_q - 1'b1;
-        if (st_enter && st == CS_SWAP && rq_abort_q != 2'd0) rq_swap_q <= 1'b1;
+        // a QUARANTINE of the target requested on the step's own cycle and checked after its SWAP
+        // is a plain one (accepted either way); an ABORT then is refused, so it keeps its class
+        if (st_enter && st == CS_SWAP && rq_abort_q != 2'd0) begin
+          if (rq_due_q && rq_abort_q == 2'd2) rq_abort_q <= 2'd0;
+          else rq_swap_q <= 1'b1;
+        end
       end
       // response: an accepted write holds the buffer, an accepted command waits for its step
       if (forced) wb_valid_q <= 1'b0;  // a pending write commits on the next cycle (Phase restart)
@@ -1424,7 +1436,8 @@ module trl_ctx_checker
     end
   end
 
-  // An ABORT or QUARANTINE of the target stops the SWAP from the cycle it is accepted.
+  // An ABORT or QUARANTINE of the target stops the SWAP from the cycle it is accepted (but for a
+  // QUARANTINE on a SWAP step's own cycle checked after that step's SWAP: rq_abort_q).
   a_no_swap_while_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !settled)
       rsp_valid_i && rq_pend_q && rq_abort_q != 2'd0 && rsp_ok_i |-> !rq_swap_q)
