@@ -590,7 +590,8 @@ ctx_abort_step      both   ABORT and QUARANTINE of the target around an ARMED co
                            ERR_CODE, ERR_STATUS and quarantine against both; in the ctx
                            checker a_must_swap and a_no_swap_after_abort leave that request
                            out, a_swap_if_refused and a_no_swap_while_answered hold its answer
-                           to the SWAP
+                           to the SWAP (the SWAP reading run on a scratch copy of the commit
+                           FSM only)
 ctx_read_reserved   both   reads of reserved context addresses (window word 180 of bank 0, word
                            255 of bank N-1, bank N, staging word 180, 0x008C): READ_RESERVED
                            with data 0, ERR_CODE captures code and address

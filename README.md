@@ -204,11 +204,11 @@ Weaknesses found:
   whose line changes within 2 samples of its first level out of reset (`a_cond_decidable`,
   `a_first_level_decidable`): there the design's filters and the checker's may differ by a cycle,
   so those checks are of the stimulus, not of the design.
-- The context-store checker takes one of the two readings the specification leaves open for an
-  ABORT or QUARANTINE of the target requested on an orbit-boundary step's cycle (checked before
-  the FSM's transition, no SWAP: the design's); the other (SWAP, the ABORT refused) would fire
-  `a_no_swap_after_abort` or `a_no_swap_while_answered`, and `ctx_abort_step`'s branch for it has
-  never run.
+- An ABORT or QUARANTINE of the target requested on an orbit-boundary step's own cycle: the
+  design checks it before the FSM's transition (no SWAP), so `ctx_abort_step`'s branch for the
+  other reading the specification allows (SWAP, the ABORT refused, the QUARANTINE a plain one)
+  and the ctx checker's rules for it ran only on a scratch copy of trl_ctx_commit that takes it
+  (small, seeds 1 and 2: pass), not in the list.
 - The fast-command inputs are registered, so the units see the lock a cycle later: a context
   write on the locking cycle is refused like one before the lock (Interface specification, Fast
   commands).
