@@ -9,13 +9,14 @@ the commit that gave it; the headline figures and the one list of known issues a
 Tests and targets
 =================
 
-Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit c8ba35b): lint and
-elab clean on both builds, ``model-test`` 364 of 364, ``make formal`` 13 of 13 in 389 s, unit
-benches 15 of 15 (trl_pack N = 12, 4, 3 and trl_i2c ``all`` and ``cut``, three seeds each,
-instrumented), top level **202 of 202 runs passed** (``dv/tb/tests.txt``, 5,376 s of simulator
-CPU), every frame of every run against the model, no known failure; ``make mutants`` 28 killed,
-1 equivalent, 1 waived, 0 survived; coverage as below with cover bins 879 hit, 5 excluded, 0
-neither hit nor excluded.
+Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit ecff84b): lint and
+elab clean on both builds, ``model-test`` 410 of 410, ``make formal`` 17 of 17 in 694 s, unit
+benches 27 of 27 (trl_pack N = 12, 4, 3 and trl_i2c ``all``, ``cut``, ``ring``,
+``reset_foreign``, ``start_spike``, ``double_edge``, three seeds each, instrumented), top level
+**249 of 249 runs passed** (``dv/tb/tests.txt``, 184 small, 65 large, 6,384 s of simulator CPU),
+every frame of every run against the model, no known failure; ``make mutants`` 41 killed, 1
+equivalent, 1 waived, 0 survived; coverage lines 822/858, branches 579/596, cover bins 894 hit, 5
+excluded, 0 neither hit nor excluded.
 
 .. csv-table::
    :header-rows: 1
@@ -208,35 +209,35 @@ Coverage
 ========
 
 ``make coverage`` (in CI; the test list's runs are its runs) merges the coverage files of the
-202 runs of both builds and the unit benches' runs with verilator_coverage and sums its
+249 runs of both builds and the unit benches' runs with verilator_coverage and sums its
 design-unit report per unit (``dv/cov/cov_units.py``); verilator_coverage's own points (``line``:
 blocks, ``branch``: arms). Exclusions, each with its reason: ``dv/cov/cov_waivers.vlt`` (constant
 functions evaluated at elaboration only, among them trl_ctx_check's CRC and range-mask tables; the
 deficit clamps the Packer section's bound keeps out of reach). A unit, the total or the cover bins
 below goal pass only as a listed miss (``miss`` lines of ``dv/cov/waivers.txt``), printed as one.
 The sums leave out the bench code of ``dv/sva`` (checkers, formal properties and, from this
-landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of c8ba35b:
+landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of ecff84b:
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
    unit | lines | branches
-   trl_fc | 20/20, 100.0 % | 14/14, 100.0 %
-   trl_in | 18/18, 100.0 % | 38/38, 100.0 %
-   trl_mac | 39/39, 100.0 % | 46/46, 100.0 %
+   trl_fc | 26/26, 100.0 % | 16/16, 100.0 %
+   trl_in | 18/18, 100.0 % | 44/44, 100.0 %
+   trl_mac | 43/43, 100.0 % | 48/48, 100.0 %
    trl_fmt | 16/16, 100.0 % | 14/14, 100.0 %
-   trl_pack | 126/126, 100.0 % | 101/104, 97.1 %
-   trl_ctx | 150/155, 96.8 % | 137/144, 95.1 %
-   trl_i2c with the register file | 127/133, 95.5 % | 157/164, 95.7 %
+   trl_pack | 140/140, 100.0 % | 117/120, 97.5 %
+   trl_ctx | 159/164, 97.0 % | 147/154, 95.5 %
+   trl_i2c with the register file | 147/153, 96.1 % | 169/176, 96.0 %
    trl_health | 17/17, 100.0 % | 24/24, 100.0 %
-   shared: trl_top, reset tree, TMR register | 195/209, 93.3 % | 0/0
-   **total** | **708/733, 96.6 %** | **531/548, 96.9 %**
+   shared: trl_top, reset tree, TMR register | 256/281, 91.1 % | 0/0
+   **total** | **822/858, 95.8 %** | **579/596, 97.1 %**
 
 Cover bins (the context cross, 336 bins: commit state x the target quarantined or not x fc class x
 clear busy x training, since which bank an active target reads is fixed by the commit state and
 checked by ``a_view_bank``; the register cross, 360 bins; the bound checkers' cover properties):
-in the CI run of c8ba35b **879 hit, 5 excluded** (the unit I2C bench's copies of the
+in the CI run of ecff84b **894 hit, 5 excluded** (the unit I2C bench's copies of the
 register-map and backdoor covers, which only the top has), **0 neither hit nor excluded**; the
 I2C checker's cut covers (``c_cut_bits``, ``c_cut_byte0``, ``c_cut_byte3``) are hit by
 ``i2c_cut`` and the unit bench's ``cut`` part. At 36b9bc7 three bins were left that earlier runs
@@ -244,7 +245,8 @@ had reached by chance (two context cross bins, one register cross bin); commit 2
 to ``ctx_cov_bcr_clear`` and ``ctx_cov_corr_test``. New directed tests of this landing hit the 16
 bins the previous landing left open (Tests and targets). The ``cover_walk`` runs (10 seeds) walk
 the commit FSM through every state under every fast-command class. The uncovered lines and arms
-are written to ``build/cov/holes.txt`` (99 in that run; in trl_ctx: the re-checks of a command
+are written to ``build/cov/holes.txt`` (143 in the run of ecff84b, 100 of them arms of
+trl_tmr_reg instances; read in the run of c8ba35b, 99 then, in trl_ctx: the re-checks of a command
 when it is applied, read as out of reach since a command is checked when requested and only one
 is pending (Commands; not proved), the step counter's saturation, past every watchdog bound, and
 the ``return`` arms of ``state_class``, which Verilator counts as unrun although every arm runs).
@@ -342,6 +344,13 @@ CI time
 =======
 
 Aim: ``make ci`` in half an hour; hard limit 120 minutes on a CI machine that may have 2 cores.
+This landing's clean-clone ``.ci/run`` (empty HOME, commit ecff84b, 8 cores, beside the whole
+small top's ``make synth`` and a fault probe's bench builds): **2,494 s (41.6 minutes), 11,386 s
+of CPU** (user + sys of ``time``); checks and bench builds to 1,203 s (formal 694 s), test list
+(249 runs, 6,384 s of simulator CPU) with the unit runs to 2,259 s, coverage report and mutants
+(217 s) to the end. The aim is missed; on 2 cores at least 5,693 s (95 minutes) from the CPU
+time, estimated, not measured.
+
 This landing's clean-clone ``.ci/run`` (empty HOME, commit bc12e46, 8 cores, beside trl_regarray's
 detailed routing on 6 threads): **3,079 s (51.3 minutes), 10,579 s of CPU**; checks and bench
 builds 1,321 s (formal 736 s), test list (242 runs, 5,343 s of simulator CPU) with the unit runs
