@@ -536,8 +536,16 @@ the loads. ``stamp`` and ``open`` have one unit each.
 - ``make synth SYN_BUILD=small`` runs the whole small top (4 modules), every path between units
   included.
 
-Small build, whole top (``make synth SYN_BUILD=small``, RTL of commit 5dcd56a, the same as
-3472a6e's; 1 h 8 min Yosys, 2.1 GB, then 21 min and 4.7 GB for the flow's report, on the loaded
+Small build, whole top (``make synth SYN_BUILD=small``, RTL of 938d569, the I2C line
+conditioning of e886210; 2 h 20 min on the loaded machine, 20 min 42 s of it the flow's report,
+4.7 GB peak): **811,790 cells, 110,841.1 um2**; ``syn/check_tmr.py`` PASS (363 ``trl_tmr_reg``
+instances, 6,077 bits, 18,231 copy flops, 3 reset synchronizers, 4 reset voters). The flow's
+report: WNS -437.3 ps at WC, on the reset tree (a voter's MAJ cell driving 1,313 loads). Data
+paths (``make -C syn synth-datapath SYN_BUILD=small``, 2 min 17 s, 3.3 GB): **WNS +307.1 ps, TNS
+0** at WC; the ten worst endpoints (+307.1 to +309.1 ps) are the commit FSM's step counter and
+the quarantine register (``u_ctx``) from trl_fc's phase register.
+
+The same, RTL of commit 5dcd56a, the same as 3472a6e's; 1 h 8 min Yosys, 2.1 GB, then 21 min and 4.7 GB for the flow's report, on the loaded
 machine): **813,157 cells, 110,799.9 um2**; ``syn/check_tmr.py`` PASS (332 triplicated registers,
 5,846 bits, 17,538 copy flops, 3 reset synchronizers, 4 reset voters). The flow's report: WNS
 -253.5 ps at WC, on the reset tree (a voter's MAJ cell driving 1,219 loads). Data paths (``make -C
