@@ -39,10 +39,10 @@ excluded, 0 neither hit nor excluded.
    SWAP unreachable without a passing check; the packer's guarantee and no lost or duplicated packet (3 modules) | proved unbounded, every frame (Formal) | ``make formal``
    no reset needed after a transient: a phase forced outside 0..9 or a jump of the phase counter or its shadow | ``relock_upset``, ``relock_jump``: jumps of either register under traffic and inside a check pass, a COPY, a clear and RETURN's zeroing, every cleared or copied word read back; ``phase_restart``: 6 restarts a run under traffic (one in ARMED, one in a staging clear), also every restart on phase 1 and on phase 9; ``restart_ctx``: 12 a run, two each in CHECKING, SWAP, COPY, RETURN, a module clear's wait and its rows, every bank word of the target, staging or cleared bank read back; ``restart_miss``: the same with missing beats in each cut crossing; ``train_restart``: one on each phase inside a training window; every lane frame from crossing 6 of each new lock and every register read equal to the model | ``make test`` (``relock_upset``, ``relock_jump``, ``phase_restart``, ``restart_ctx``, ``restart_miss`` on both builds, ``small/train_restart``)
 
-``make test-long`` (outside CI; the large build's runs through the I2C pins), RTL of c8ba35b (not
-this landing's), nice 10 beside the other work: **3 of 3 passed**, 4,813 s of simulator CPU.
-``i2c_ops`` (1,727 s of CPU), ``i2c_ops_clear`` (1,633 s, 761 bytes on the pins, 209,433 frames),
-``i2c_regs`` (1,454 s, 695 bytes, 194,464 frames); every frame against the model.
+``make test-long`` (outside CI; the large build's runs through the I2C pins), commit ecff84b, nice
+5 beside the other work: **3 of 3 passed**, 4,596 s of simulator CPU (37 min 38 s with the large
+bench's build): ``i2c_ops`` (1,658 s of CPU), ``i2c_ops_clear`` (1,572 s), ``i2c_regs`` (1,367 s);
+every frame against the model. On the RTL of c8ba35b: 3 of 3, 4,813 s.
 
 Found by this landing's new tests and fixed where the specification put the fault:
 ``relock_jump`` (trl_ctx_clear: a clear cut by a restart ran on through the unlocked cycles and
@@ -781,8 +781,10 @@ each flip gives exactly one mismatch cycle (trl_fmt: 102 flips, 102 cycles).
    ``make gls-xstart GLS_BLOCK=small.trl_ctx_acc`` | trl_ctx_acc (small), netlist of 865e29a, bench of 7f61267 | pass | 237 copy flops known, outputs known for 7,498 cycles (changed in 594), seed 1; vvp 284 s, 69 MB
    ``make gls-upset GLS_BLOCK=small.trl_ctx_acc`` | the same | pass | 237 upsets, one at a time: outputs unchanged, one mismatch cycle each (237), 5,475 cycles (changed in 446); vvp 225 s, 69 MB
    ``make gls-xstart GLS_BLOCK=small.trl_in_module`` | trl_in_module (small), netlist of e4ca495, bench of 7f61267 | fails | 81 copy flops known after reset, but ``act_o`` unknown from cycle 800 of 3,910 (the first 10 reported); the bench drives the module's phase-control inputs (write and read slots and beats) at random, not in trl_in's order, so a read can meet a ring word never written; that cause is not confirmed, and no protocol stimulus for this block exists; ``gls-upset`` not run
+   ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 938d569 (811,790 cells), bench of ecff84b | **fails** | ``alarm_o`` unknown on cycles 17 to 24 after reset (then 1: ERR_STATUS.FRAME from the random inputs' missing beats); the rest known for 5,690 cycles (changed in 1,443), the ORBIT_LEN write acknowledged, module 0's header in 305 lane frames, back to BC 0 in 46, seed 1; iverilog 112 s, 8.5 GB; vvp 2,183 s, 3.0 GB. Cause, from a scratch copy of the bench printing trl_health's inputs and the packer's voters for 120 cycles: the triplicated ``u_spare``, ``u_wanting``, ``u_share`` and ``u_win`` of ``trl_pack_alloc`` load unknown values on cycles 9 to 49 (their inputs come from the packet descriptors, which have no reset), so ``mismatch_pack``, and from it ERR_STATUS.VOTER, are unknown (VOTER stays unknown through the run; ``mismatch_ctx`` is unknown on cycle 7); the copies would agree in silicon, but the run fails its check, and no RTL change is made for it (README, Known issues)
+   ``make gls-top-upset`` | the same | not run | its record is the X-start run's, which failed
    ``make gls-top-xstart`` | whole small top, ``make synth SYN_BUILD=small`` of 5dcd56a (813,157 cells) | pass | 17,538 copy flops known after reset; ``lane_data_o``, ``lane_sof_o``, ``i2c_sda_oe_o`` and ``alarm_o`` known for 5,398 cycles (changed in 1,357), seed 1; the ORBIT_LEN write acknowledged in all 7 bytes; module 0's header in 278 lane frames, back to BC 0 in 42; iverilog 132 s, 8.6 GB; vvp 2,526 s, 3.0 GB
-   ``make gls-top-upset`` | the same (bench of 200c17b, the X-start record above) | pass | 24 one-cycle upsets (5 command, 4 each of state, ORBIT_LEN, BCR_VALUE, TRAIN_LEN, 3 CTRL): outputs equal the record in all 5,398 cycles; negative control, two copies of ORBIT_LEN bit 0: outputs differ from the record in 8 of 400 cycles (first at 5,291 ns), so the stimulus uses that register; vvp 2,668 s, 3.0 GB. Read from the record (not a check): module 0's header BC counts 0..7 between BCRs before the ORBIT_LEN write and 0..5 after it, each BCR sets 0, 16 training frames follow each LINK_RESET
+   ``make gls-top-upset`` | the same as the row above (bench of 200c17b, its X-start record) | pass | 24 one-cycle upsets (5 command, 4 each of state, ORBIT_LEN, BCR_VALUE, TRAIN_LEN, 3 CTRL): outputs equal the record in all 5,398 cycles; negative control, two copies of ORBIT_LEN bit 0: outputs differ from the record in 8 of 400 cycles (first at 5,291 ns), so the stimulus uses that register; vvp 2,668 s, 3.0 GB. Read from the record (not a check): module 0's header BC counts 0..7 between BCRs before the ORBIT_LEN write and 0..5 after it, each BCR sets 0, 16 training frames follow each LINK_RESET
    ``make gls-top-port`` | the same | not run | Verilator build stopped after 14 minutes in verilator_bin at 8.1 GB, to leave memory for the upset run; not retried (the place-and-route queue held the heavy lock)
    ``make gls-top-port GLS_TOP_PORT_SRC='-f rtl/trl_small.f' GLS_TOP_PORT_DIR=...`` | none: the same bench on the RTL | pass | 15,185 frames, 0 mismatches, 261 with latents (module 0 from its SWAP at aligned crossing 14,914), 8 writes placed; build 226 s, run 12 s; on 3d97eac (the train-voter tests now left out of this bench, which had stopped elaborating with them): pass, the same figures, build 203 s, run 12 s
 
@@ -794,7 +796,8 @@ START to STOP; SCL at 68 cycles a bit, the target's limits rather than Fast-mode
 on phase 9, so its request falls on phase 4 or 5). Then 24 copy flops take one-cycle upsets, 23
 cycles apart: 5 of the commit FSM's command, 4 each of its state, ORBIT_LEN, BCR_VALUE and
 TRAIN_LEN, the 3 of CTRL, evenly over copies and bits; last, the negative control, two copies of
-ORBIT_LEN bit 0, and 400 cycles after it. ``gls-top-xstart``: as ``gls-xstart``, its outputs
+ORBIT_LEN bit 0, and 400 cycles after it; the I2C word waits 128 cycles after reset, and SCL stays
+high 128 cycles after each START and STOP edge. ``gls-top-xstart``: as ``gls-xstart``, its outputs
 recorded; ``gls-top-upset``: the outputs against that record (same seed and stimulus) in every
 cycle up to the control, and the control must change an output, else the run fails (the stimulus
 would not use the register). The top has no mismatch port, so no flip's report is checked.
