@@ -201,6 +201,19 @@ module tb_i2c_ctrl (
     #(T_HD_STA - ofs - T_SPIKE);
   endtask
 
+  // After the last SDA edge of a condition, SCL high: tHD;STA if it left SDA low (START or repeated
+  // START: the caller sends the address byte), else the bus-free time.
+  task automatic cond_done();
+    /*verilator no_inline_task*/
+    if (!sda_ctl) begin
+      busy = 1;
+      start_hold();
+    end else begin
+      busy = 0;
+      #(T_BUF + jitter());
+    end
+  endtask
+
   function automatic bit spike_now();
     return rnd(100) < spike_pct;
   endfunction
@@ -399,12 +412,7 @@ module tb_i2c_ctrl (
     bit_slot(rstart, 1'b1, CAT_ACK, seen);  // SCL high since tHIGH >= tSU;STA, tSU;STO
     sda_ctl = !rstart;
     n_conds++;
-    if (rstart) begin
-      start_hold();
-    end else begin
-      busy = 0;
-      #(T_BUF + jitter());
-    end
+    cond_done();
   endtask
 
   // n_edges SDA edges in the present SCL-high time, gap apart, from the controller's SDA level
@@ -423,13 +431,7 @@ module tb_i2c_ctrl (
       sda_ctl = !sda_ctl;
       n_conds++;
     end
-    if (!sda_ctl) begin
-      busy = 1;
-      start_hold();
-    end else begin
-      busy = 0;
-      #(T_BUF + jitter());
-    end
+    cond_done();
   endtask
 
   // sda_edges after an SCL-high slot, with a clock of their own: SCL low with SDA low (first_stop)
