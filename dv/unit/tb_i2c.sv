@@ -9,8 +9,14 @@ module tb_i2c;
   localparam realtime T_HIGH = 260.0;
   localparam realtime T_BUF = 500.0;
   localparam realtime T_CLK = 2.5;
+  // SCL lag at the target in a part of test_ring: the SDA filter's 4-sample delay, so the filtered
+  // edge of a zero-hold SDA change and the SCL fall come in the same cycle
+  localparam realtime SCL_SKEW = 10.0;
 
   localparam int unsigned WDOG_CYCLES = 1 << 20;
+  // START/STOP candidate of the target's control state: cond_count, cond_start, cond in its low bits
+  localparam int unsigned COND_HOLD = 48;
+  localparam int unsigned COND_BITS = $clog2(COND_HOLD) + 2;
   localparam int unsigned FILTER_SLACK = 40;  // cycles: synchronizer, filter and registers
 
   // Register-file model: refused write regions, reserved read region.
@@ -25,7 +31,10 @@ module tb_i2c;
   always #1.25 clk = ~clk;  // 400 MHz
 
   logic sda_oe;
-  logic scl_line;
+  logic scl_ctrl;  // the controller's SCL
+  logic scl_late = 1'b1;
+  bit scl_skew_on = 0;
+  logic scl_line;  // at the target
   logic sda_line;
   logic [6:0] own_addr;
   logic err_valid;
@@ -39,10 +48,13 @@ module tb_i2c;
       .rst_ni   (rst_n),
       .sda_oe_i (sda_oe),
       .hold_i   (1'b0),
-      .scl_o    (scl_line),
+      .scl_o    (scl_ctrl),
       .sda_o    (sda_line),
       .at_hold_o()
   );
+
+  always @(scl_ctrl) scl_late <= #(SCL_SKEW) scl_ctrl;  // transport: rings and spikes kept
+  assign scl_line = scl_skew_on ? scl_late : scl_ctrl;
 
   trl_reg_if bus ();
 
@@ -90,6 +102,7 @@ module tb_i2c;
   int n_scl_edges_seen = 0;  // filtered SCL edges inside the target
   int n_scl_edges_lost = 0;  // controller edges still in the filter at a reset
   int n_resets = 0;  // test_reset_foreign cases
+  int n_same_cycle = 0;  // filtered SDA edges in the cycle of a filtered SCL fall
   int wdog_latency_min = 0;
   int wdog_latency_max = 0;
 
@@ -218,6 +231,7 @@ module tb_i2c;
     cycle++;
     if (rst_n && mismatch) n_mismatch++;
     if (rst_n && dut.scl_edge) n_scl_edges_seen++;  // filter bookkeeping (white box)
+    if (rst_n && dut.sda_edge && dut.scl_fall) n_same_cycle++;
     if (rst_n && err_valid) begin
       if (exp_err_q.size() == 0) begin
         fail($sformatf(
@@ -588,6 +602,49 @@ module tb_i2c;
     join
     n_upsets += flips;
     settle("TMR upsets");
+    // each bit of the START/STOP candidate in each copy, flipped as the START and then the STOP
+    // of a write take effect: the voted candidate keeps both
+    for (int c = 0; c < TMR_COPIES; c++) begin
+      for (int b = 0; b < int'(COND_BITS); b++) begin
+        p = 4 * rnd(64);
+        random_data(data, 4);
+        fork
+          write_txn(p, data);
+          repeat (2) flip_at_cond(c, b);
+        join
+        point_rstart(p);
+        read_txn(4, 1);
+        settle($sformatf("candidate bit %0d of copy %0d flipped as it takes effect", b, c));
+      end
+    end
+    // has_level (the top bit) of each copy of each filter, flipped with both lines high: the
+    // filtered levels stay high
+    for (int c = 0; c < TMR_COPIES; c++) begin
+      @(negedge clk);
+      flip_req(FLIP_SCL_FILT, c, $bits(dut.u_scl.u_filt.copy_q[0]) - 1);
+      repeat (4) @(negedge clk);
+      flip_req(FLIP_SDA_FILT, c, $bits(dut.u_sda.u_filt.copy_q[0]) - 1);
+      repeat (4) @(negedge clk);
+      n_upsets += 2;
+    end
+    settle("has_level upsets");
+  endtask
+
+  // Bit b of copy c of the control state flipped in the next cycle a START or STOP takes effect
+  // (white box: the candidate's last hold cycle).
+  task automatic flip_at_cond(input int unsigned c, input int unsigned b);
+    /*verilator no_inline_task*/
+    int k = 0;
+    do begin
+      @(negedge clk);
+      k++;
+    end while (!(dut.ctl_q.cond && dut.ctl_q.cond_count == COND_HOLD - 1) && k < 100000);
+    if (k == 100000) begin
+      fail("no START or STOP to flip a candidate bit in");
+    end else begin
+      flip_req(FLIP_CTL, c, b);
+      n_upsets++;
+    end
   endtask
 
   task automatic test_watchdog();
@@ -705,11 +762,14 @@ module tb_i2c;
   // Zero-hold SDA changes on ringing SCL falls (Slow control, Line conditioning: an SDA change is
   // data when SCL falls within the START/STOP window after it). Byte 0 = 0x25 of a word: bit 2 rises on a ringing
   // fall; a read of a word with byte 0 = 0x79: the controller's ACK of byte 0 pulls SDA on a
-  // ringing fall; then the basic, partial, broken and random parts with every fall ringing.
+  // ringing fall; then the basic, partial, broken and random parts with every fall ringing, and
+  // the basic, partial and random parts with SCL SCL_SKEW late at the target (zero-hold SDA
+  // changes come that much before the SCL fall).
   task automatic test_ring();
     /*verilator no_inline_task*/
     int p;
     int rings_before;
+    int same_before;
     p = 4 * rnd(64);
     // falls of the write: 0..26 address and pointer, 27 + 7 - i bit i of data byte 0
     u_ctrl.ring_fall = u_ctrl.n_falls + 27 + 7 - 2;
@@ -736,22 +796,39 @@ module tb_i2c;
     u_ctrl.ring_on = 0;
     if (u_ctrl.n_rings - rings_before < 1000)
       fail($sformatf("%0d ringing falls with every fall ringing", u_ctrl.n_rings - rings_before));
+    same_before = n_same_cycle;
+    scl_skew_on = 1;
+    test_basic();
+    test_partial();
+    test_random();
+    scl_skew_on = 0;
+    $display("tb_i2c SCL %0.1f ns late: %0d SDA edges in the cycle of an SCL fall", SCL_SKEW,
+             n_same_cycle - same_before);
+    if (n_same_cycle - same_before < 1000)
+      fail($sformatf("%0d SDA edges in the cycle of an SCL fall with SCL late",
+                     n_same_cycle - same_before));
   endtask
 
-  // rst_ni low for n_low cycles, offset cycles into the controller's held phase.
-  task automatic reset_in_pause(input int offset, input int n_low);
+  // rst_ni low for n_low cycles, offset cycles into the controller's held phase, which ends tail
+  // cycles after the release.
+  task automatic reset_in_pause(input int offset, input int n_low, input int tail);
     /*verilator no_inline_task*/
     int lost;
+    int max_lost;
     while (!u_ctrl.in_pause) @(posedge clk);
     repeat (offset) @(posedge clk);
     rst_n <= 1'b0;
     repeat (n_low) @(posedge clk);
     rst_n <= 1'b1;
-    // the filters have taken the lines' levels (24 samples) before the held phase ends
-    repeat (60) @(posedge clk);
-    // at most the edge still in the filter at the reset is lost; out of reset there is none
+    // the filters have taken the lines' levels (24 samples), before the held phase ends or, with a
+    // short one, after the edge that ends it
+    repeat ((tail < 60) ? tail + 60 : 60) @(posedge clk);
+    // at most the edge still in the filter at the reset is lost, and with a short held phase the
+    // edge ending it, taken as the first level; out of reset there is no edge
+    max_lost = (tail < 60) ? 2 : 1;
     lost = u_ctrl.n_scl_edges - n_scl_edges_seen - n_scl_edges_lost;
-    if (lost < 0 || lost > 1) fail($sformatf("%0d SCL edges lost over a reset", lost));
+    if (lost < 0 || lost > max_lost)
+      fail($sformatf("%0d SCL edges lost over a reset, held %0d cycles after it", lost, tail));
     n_scl_edges_lost += lost;
   endtask
 
@@ -761,7 +838,7 @@ module tb_i2c;
   // SDA, makes no request and no report (Slow control, Line conditioning); then a read of the word
   // and a write to it work.
   task automatic reset_foreign_case(input int fall, input bit low, input int offset,
-                                    input int n_low);
+                                    input int n_low, input int tail = 100);
     /*verilator no_inline_task*/
     logic [7:0] data[$];
     logic [7:0] own_w;
@@ -771,7 +848,7 @@ module tb_i2c;
     data = {own_w, 8'h00, 8'h08, 8'h01, 8'h5A, 8'hA5, 8'h03};
     u_ctrl.pause_fall = u_ctrl.n_falls + fall;
     u_ctrl.pause_low = low;
-    u_ctrl.pause_cycles = offset + n_low + 100;
+    u_ctrl.pause_cycles = offset + n_low + tail;
     done = 0;
     n_oe = 0;
     fork
@@ -779,7 +856,7 @@ module tb_i2c;
         u_ctrl.other_read_txn(other_addr(), data);
         done = 1;
       end
-      reset_in_pause(offset, n_low);
+      reset_in_pause(offset, n_low, tail);
       while (!done) begin
         @(posedge clk);
         if (sda_oe !== 1'b0) n_oe++;
@@ -788,11 +865,12 @@ module tb_i2c;
     u_ctrl.pause_fall = -1;
     if (n_oe != 0)
       fail($sformatf(
-           "reset at fall %0d (%s phase) +%0d cycles, %0d low: i2c_sda_oe_o 1 for %0d cycles in another device's transfer",
+           "reset at fall %0d (%s phase) +%0d cycles, %0d low, held %0d after: i2c_sda_oe_o 1 for %0d cycles in another device's transfer",
            fall,
            low ? "low" : "high",
            offset,
            n_low,
+           tail,
            n_oe
            ));
     settle($sformatf("reset in another device's transfer, fall %0d", fall));
@@ -807,7 +885,9 @@ module tb_i2c;
 
   // In the device's ACK slot (SCL high, SDA low) at 20, 35, 50 cycles for 4, 8, 12 cycles; then
   // elsewhere in the transfer: address bit 7, data bit 7, a controller ACK and the final NACK (SCL
-  // high), a data bit's SCL-low phase, and two drawn places.
+  // high), a data bit's SCL-low phase, and two drawn places. Last, the ACK slot ends 0..22 cycles
+  // after the release: SCL falls and SDA may change while the filters take their first levels
+  // (at 23..26 the change is within 2 samples of them, which the checker leaves undecided).
   task automatic test_reset_foreign();
     /*verilator no_inline_task*/
     int offsets[3] = '{20, 35, 50};
@@ -820,6 +900,7 @@ module tb_i2c;
     reset_foreign_case(9 + 9 * 3 + 2, 1, 20 + rnd(31), 4 + rnd(9));
     for (int k = 0; k < 2; k++)
       reset_foreign_case(rnd(9 + 9 * 7), rnd(2), 20 + rnd(31), 4 + rnd(9));
+    for (int tail = 0; tail < 23; tail++) reset_foreign_case(8, 0, 20, 4, tail);
   endtask
 
   task automatic test_random();
