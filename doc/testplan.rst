@@ -756,9 +756,14 @@ i2c_double_edge    small  two SDA edges 26..45 cycles apart, SCL held high (the 
 =================  =====  ========================================================================
 
 The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, broken and random
-parts with every fall ringing) and ``reset_foreign`` (the 16 resets, each followed by a read and a
-write of the word at 0x0008; across each reset at most the SCL edge still in the filter is lost
-and none is made) are runs of their own for each seed of ``make unit_i2c``.
+parts with every fall ringing, then basic, partial and random with SCL 10 ns late at the target,
+so a zero-hold SDA change's filtered edge and the SCL fall share a cycle, at least 1,000 times)
+and ``reset_foreign`` (the 16 resets, then 23 with the ACK slot ending 0..22 cycles after the
+release, each followed by a read and a write of the word at 0x0008; across each reset at most the
+SCL edge still in the filter is lost (two in the 23) and none is made) are runs of their own for
+each seed of ``make unit_i2c``; its part ``all`` also flips each START/STOP candidate bit of each
+control-state copy as a START and a STOP take effect, and each filter copy's first-level flag with
+the lines high.
 
 Its part ``start_spike``, also a run of its own, puts the controller's SDA spike on every START
 and repeated START at tHD;STA 260 ns (Design review, I2C line-conditioning review, L3): 18 cases
