@@ -340,6 +340,20 @@ tasks and the controller's are no longer inlined: the instrumented build
 against 1,488 s for commit 95236bf on the same machine, largest C++ file 0.65 MB against 9.9 MB;
 the three seeds print the same lines.
 
+Fault probe of the I2C line conditioning (not rows of the table, and not a draw): 11 one-line
+faults, chosen on the lines of trl_i2c_filter and trl_i2c_target that the line-conditioning rules
+added, each on a scratch copy against ``make unit_i2c`` (seeds 1 to 3), the small top's
+``i2c_scl_ring``, ``i2c_reset_foreign``, ``i2c_spikes``, ``i2c_regs``, ``i2c_partial`` and
+``i2c_cover`` where the unit bench let it pass. Seven failed at first; the unit bench's cases then
+added (``reset_foreign`` releases 0..22 cycles before an ACK slot ends, ``ring`` with SCL 10 ns
+late, candidate and first-level flag upsets in ``all``) and its part ``double_edge`` fail the
+other four and the one that failed on two seeds, every one on all three seeds, through the bound
+assertions ``a_first_level_run``, ``a_no_edge_before_level``, ``a_level_on_edge``,
+``a_cond_after_hold``, ``a_cond_on_last`` and ``a_cond_on_second_edge``. One of the eleven (the
+first-level flag left out of the filter's edge) is argued to change nothing at the ports: its
+edges come only before the first level, when an SDA edge can at most open a STOP candidate in
+idle.
+
 CI time
 =======
 

@@ -197,12 +197,11 @@ Weaknesses found:
   changed); a 5 to 50 ns SDA glitch just after a data change at the minimum tSU;DAT can make a
   START or STOP (L5; not changed); the internal SDA hold is about 130 ns, not the standard's
   300 ns (L6). The rule that a second SDA edge in the window makes the first take effect at once
-  is made, with SCL held high, by the unit bench's part `double_edge` and the top-level test
-  `i2c_double_edge` (only the pairs at the end of a write 1..3 bytes into a word and in a read's
-  ACK and NACK slots; the covers `c_start_at_second_edge`, `c_stop_at_second_edge` hit in both
-  instances): which conditions act and in what order is checked, not that the first acts at the
-  second edge rather than on its own 48th cycle (the same at the pins but for the report's cycle,
-  which the checker and the model allow 64 cycles).
+  is made with SCL held high only: by the unit bench's part `double_edge` and by the top-level
+  test `i2c_double_edge` (there only the pairs at the end of a write 1..3 bytes into a word and in
+  a read's ACK and NACK slots); at the pins and in the model that the first acts at the second
+  edge rather than on its own 48th cycle shows only in the report's cycle (allowed 64 cycles), so
+  it is checked by the bound assertion `a_cond_on_second_edge` on the target's internals alone.
 - The I2C checker fails a run whose SCL falls within 2 cycles of the 48-cycle window's end, or
   whose line changes within 2 samples of its first level out of reset (`a_cond_decidable`,
   `a_first_level_decidable`): there the design's filters and the checker's may differ by a cycle,
