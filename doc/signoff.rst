@@ -9,11 +9,11 @@ the commit that gave it; the headline figures and the one list of known issues a
 Tests and targets
 =================
 
-Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit ecff84b): lint and
-elab clean on both builds, ``model-test`` 410 of 410, ``make formal`` 17 of 17 in 694 s, unit
+Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit ec0f9b6): lint and
+elab clean on both builds, ``model-test`` 410 of 410, ``make formal`` 17 of 17 in 575 s, unit
 benches 27 of 27 (trl_pack N = 12, 4, 3 and trl_i2c ``all``, ``cut``, ``ring``,
 ``reset_foreign``, ``start_spike``, ``double_edge``, three seeds each, instrumented), top level
-**249 of 249 runs passed** (``dv/tb/tests.txt``, 184 small, 65 large, 6,384 s of simulator CPU),
+**249 of 249 runs passed** (``dv/tb/tests.txt``, 184 small, 65 large, 6,216 s of simulator CPU),
 every frame of every run against the model, no known failure; ``make mutants`` 41 killed, 1
 equivalent, 1 waived, 0 survived; coverage lines 822/858, branches 579/596, cover bins 894 hit, 5
 excluded, 0 neither hit nor excluded.
@@ -216,7 +216,8 @@ functions evaluated at elaboration only, among them trl_ctx_check's CRC and rang
 deficit clamps the Packer section's bound keeps out of reach). A unit, the total or the cover bins
 below goal pass only as a listed miss (``miss`` lines of ``dv/cov/waivers.txt``), printed as one.
 The sums leave out the bench code of ``dv/sva`` (checkers, formal properties and, from this
-landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of ecff84b:
+landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of ec0f9b6 (the same
+figures as ecff84b's):
 
 .. csv-table::
    :header-rows: 1
@@ -237,7 +238,7 @@ landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of ecff8
 Cover bins (the context cross, 336 bins: commit state x the target quarantined or not x fc class x
 clear busy x training, since which bank an active target reads is fixed by the commit state and
 checked by ``a_view_bank``; the register cross, 360 bins; the bound checkers' cover properties):
-in the CI run of ecff84b **894 hit, 5 excluded** (the unit I2C bench's copies of the
+in the CI run of ec0f9b6 **894 hit, 5 excluded** (the unit I2C bench's copies of the
 register-map and backdoor covers, which only the top has), **0 neither hit nor excluded**; the
 I2C checker's cut covers (``c_cut_bits``, ``c_cut_byte0``, ``c_cut_byte3``) are hit by
 ``i2c_cut`` and the unit bench's ``cut`` part. At 36b9bc7 three bins were left that earlier runs
@@ -358,12 +359,12 @@ CI time
 =======
 
 Aim: ``make ci`` in half an hour; hard limit 120 minutes on a CI machine that may have 2 cores.
-This landing's clean-clone ``.ci/run`` (empty HOME, commit ecff84b, 8 cores, beside the whole
-small top's ``make synth`` and a fault probe's bench builds): **2,494 s (41.6 minutes), 11,386 s
-of CPU** (user + sys of ``time``); checks and bench builds to 1,203 s (formal 694 s), test list
-(249 runs, 6,384 s of simulator CPU) with the unit runs to 2,259 s, coverage report and mutants
-(217 s) to the end. The aim is missed; on 2 cores at least 5,693 s (95 minutes) from the CPU
-time, estimated, not measured.
+This landing's clean-clone ``.ci/run`` (empty HOME, commit ec0f9b6, 8 cores, nothing heavy
+beside it): **2,097 s (35.0 minutes), 11,185 s of CPU** (user + sys of ``time``); checks and bench
+builds to 1,006 s (formal 575 s), test list (249 runs, 6,216 s of simulator CPU) with the unit
+runs to 1,866 s, coverage report and mutants (207 s) to the end. The aim is missed; on 2 cores at
+least 5,593 s (93 minutes) from the CPU time, estimated, not measured. The run of ecff84b, beside
+the whole small top's ``make synth`` and a fault probe's builds: 2,494 s, 11,386 s of CPU.
 
 This landing's clean-clone ``.ci/run`` (empty HOME, commit bc12e46, 8 cores, beside trl_regarray's
 detailed routing on 6 threads): **3,079 s (51.3 minutes), 10,579 s of CPU**; checks and bench
