@@ -32,6 +32,9 @@ module trl_i2c_checker
   // The DUT's outputs are compared this many cycles late, so a reaction to an edge never shows
   // before the model's own view of the edge (the two filters may differ by a cycle).
   localparam int unsigned DUT_LAG = 2;
+  // A line is unsure this many cycles after its level in this decoder settles (below).
+  localparam int unsigned UNSURE_HOLD = DUT_LAG + 2;
+  localparam int unsigned UNSURE_BITS = 4;
   localparam int unsigned WDOG_CYCLES = 1 << 20;
   localparam int unsigned WDOG_SLACK = 8;  // trip window around 2^20, either side
   // cycles from a STOP or repeated START taking effect (COND_HOLD after its SDA edge) to its report
@@ -52,14 +55,22 @@ module trl_i2c_checker
   localparam logic [REG_ADDR_BITS-1:0] REG_LAST_SINGLE = REG_MOD_STATE;
 
   typedef enum logic [2:0] {
-    ST_IDLE,    // no transfer
-    ST_ADDR,    // address byte after a START
-    ST_OTHER,   // transfer to another address (or the general call)
-    ST_WR,      // our write
-    ST_RD,      // our read, target sending
-    ST_RD_END,  // our read after the controller's NACK
-    ST_TIMEOUT  // watchdog tripped: idle until the next START
+    ST_IDLE,     // no transfer
+    ST_ADDR,     // address byte after a START
+    ST_OTHER,    // transfer to another address (or the general call)
+    ST_WR,       // our write
+    ST_RD,       // our read, target sending
+    ST_RD_END,   // our read after the controller's NACK
+    ST_TIMEOUT,  // watchdog tripped: idle until the next START
+    ST_LOST      // the DUT may have taken a condition this decoder did not (or the reverse) in a
+                 // transfer that may be ours: SDA drive, requests and reports unchecked until the
+                 // next START or STOP both take
   } state_e;
+
+  // states in which the DUT may drive SDA or make requests
+  function automatic logic own_state(input state_e s);
+    return s inside {ST_ADDR, ST_WR, ST_RD, ST_RD_END, ST_LOST};
+  endfunction
 
   typedef enum logic [1:0] {
     WS_PTR_HI,
@@ -190,11 +201,22 @@ module trl_i2c_checker
   endfunction
 
   // A change within DUT_LAG samples of the first level either side: the DUT's filter, a cycle
-  // off this one's, may take the other level first, with no edge.
+  // off this one's, may take the other level first, with no edge, and the specification allows
+  // either. Both filters then reach the new level within a cycle of each other.
   function automatic logic first_close(input filt_t f, input logic sample);
     if (sample == f.level) return 1'b0;
     if (!f.valid) return f.run >= RUN_BITS'(FILTER_SAMPLES - DUT_LAG);
     return f.age < 3'(DUT_LAG);
+  endfunction
+
+  // Cycles left of a line's unsure time: from a close change until its level has held `hold`
+  // cycles in this filter (the DUT's has it by then), so the DUT may see one edge more or less.
+  function automatic logic [UNSURE_BITS-1:0] unsure_step(
+      input logic [UNSURE_BITS-1:0] left, input logic close, input logic valid, input logic level,
+      input logic sample, input logic [UNSURE_BITS-1:0] hold);
+    if (close || (left != '0 && (!valid || sample != level))) return hold;
+    if (left != '0) return left - 1'b1;
+    return '0;
   endfunction
 
   logic  [SYNC_STAGES-1:0] scl_sync_q;
@@ -202,6 +224,12 @@ module trl_i2c_checker
   logic  [SYNC_STAGES-1:0] sync_fill_q;  // synchronizer stages holding samples taken out of reset
   filt_t                   scl_filt_q;
   filt_t                   sda_filt_q;
+  logic  [UNSURE_BITS-1:0] scl_unsure_q;
+  logic  [UNSURE_BITS-1:0] sda_unsure_q;  // SDA_LAG longer: the decoder sees SDA that much later
+  logic  [            2:0] scl_age_q;  // cycles since the decoder's SCL changed, saturating
+  logic  [            2:0] scl_age;
+  logic                    scl_first_close;
+  logic                    sda_first_close;
   logic  [    SDA_LAG-1:0] sda_dly_q;
   logic  [    SDA_LAG-1:0] sda_ok_dly_q;
   logic                    scl_q;  // the decoder's view, one cycle back
@@ -223,6 +251,9 @@ module trl_i2c_checker
       sync_fill_q  <= '0;
       scl_filt_q   <= '0;
       sda_filt_q   <= '0;
+      scl_unsure_q <= '0;
+      sda_unsure_q <= '0;
+      scl_age_q    <= '0;
       sda_dly_q    <= '0;
       sda_ok_dly_q <= '0;
       scl_q        <= 1'b0;
@@ -234,7 +265,24 @@ module trl_i2c_checker
       if (sync_fill_q[SYNC_STAGES-1]) begin
         scl_filt_q <= filter_step(scl_filt_q, scl_sync_q[SYNC_STAGES-1]);
         sda_filt_q <= filter_step(sda_filt_q, sda_sync_q[SYNC_STAGES-1]);
+        scl_unsure_q <= unsure_step(
+            scl_unsure_q,
+            scl_first_close,
+            scl_filt_q.valid,
+            scl_filt_q.level,
+            scl_sync_q[SYNC_STAGES-1],
+            UNSURE_BITS'(UNSURE_HOLD)
+        );
+        sda_unsure_q <= unsure_step(
+            sda_unsure_q,
+            sda_first_close,
+            sda_filt_q.valid,
+            sda_filt_q.level,
+            sda_sync_q[SYNC_STAGES-1],
+            UNSURE_BITS'(UNSURE_HOLD + SDA_LAG)
+        );
       end
+      scl_age_q    <= (scl_age == '1) ? scl_age : scl_age + 1'b1;
       sda_dly_q    <= {sda_dly_q[SDA_LAG-2:0], sda_filt_q.level};
       sda_ok_dly_q <= {sda_ok_dly_q[SDA_LAG-2:0], sda_filt_q.valid};
       scl_q        <= scl;
@@ -244,8 +292,6 @@ module trl_i2c_checker
     end
   end
 
-  logic scl_first_close;
-  logic sda_first_close;
   assign scl_first_close = sync_fill_q[SYNC_STAGES-1] && first_close(
       scl_filt_q, scl_sync_q[SYNC_STAGES-1]
   );
@@ -266,42 +312,78 @@ module trl_i2c_checker
   assign fall = scl_ok_q && !scl && scl_q;
   assign sda_edge_scl_high = sda_ok_q && sda != sda_q && scl_ok_q && scl && scl_q;
 
+  // While a line is unsure the DUT may see SCL high where this decoder does not (no level yet,
+  // or within DUT_LAG cycles of a change), and may see an SDA edge where this one takes SDA's
+  // first level, or no edge where this one sees one.
+  logic scl_unsure;
+  logic sda_unsure;
+  logic scl_high_maybe;
+  logic cond_maybe;  // an SDA edge that may open a START/STOP window in one decoder only
+  assign scl_age = (scl_ok != scl_ok_q || scl != scl_q) ? '0 : scl_age_q;
+  assign scl_unsure = scl_unsure_q != '0;
+  assign sda_unsure = sda_unsure_q != '0;
+  assign scl_high_maybe = (scl_ok && scl) || (scl_unsure && (!scl_ok || scl_age <= 3'(DUT_LAG)));
+  assign cond_maybe = (scl_unsure || sda_unsure) && scl_high_maybe &&
+      ((sda_ok && sda_ok_q && sda != sda_q) || (sda_unsure && sda_ok && !sda_ok_q));
+
   // START / STOP: the SDA edge waits COND_HOLD cycles of SCL high and takes effect on the last;
   // an SCL fall in them makes it a data change; a second SDA edge in them makes the first take
   // effect at once and waits its own COND_HOLD.
+  // The outcome is unsure where the DUT's decoder may have decided otherwise: a window that
+  // cond_maybe opened or a second edge that it made (take_unsure), and an SCL fall within DUT_LAG
+  // cycles of the window's last SCL-high cycle, before it (cut_unsure) or after it (due_unsure).
   logic                 cond_pend_q;
   logic                 cond_start_q;  // SDA fell: a START
-  logic [HOLD_BITS-1:0] cond_cnt_q;  // SCL-high cycles after the edge, less one
+  logic                 cond_unsure_q;  // the window was opened by cond_maybe
+  logic [HOLD_BITS-1:0] cond_cnt_q;  // SCL-high cycles after the edge, less one, saturating
   logic [          2:0] since_due_q;  // cycles since a condition was confirmed, saturating
+  logic                 due_start_q;  // that condition was a START
+  logic                 cond_edge;
   logic                 cond_due;
   logic                 cond_cut;
   logic                 cond_take;
-  logic                 start_c;
+  logic                 take_unsure;
+  logic                 cut_unsure;
+  logic                 due_unsure;
+  logic                 start_c;  // START or STOP taken alike by both decoders
   logic                 stop_c;
-  assign cond_due  = cond_pend_q && scl && cond_cnt_q == HOLD_BITS'(COND_HOLD - 1);
-  assign cond_cut  = cond_pend_q && fall;
-  assign cond_take = cond_pend_q && (cond_due || sda_edge_scl_high);
-  assign start_c   = cond_take && cond_start_q;
-  assign stop_c    = cond_take && !cond_start_q;
+  assign cond_edge   = sda_edge_scl_high || cond_maybe;
+  assign cond_due    = cond_pend_q && scl_ok && scl && cond_cnt_q == HOLD_BITS'(COND_HOLD - 1);
+  // SCL low ends the window: in this decoder's view the first low cycle after the edge is a fall,
+  // unless SCL had no level yet
+  assign cond_cut    = cond_pend_q && scl_ok && !scl;
+  assign cond_take   = cond_pend_q && (cond_due || cond_edge);
+  assign take_unsure = cond_take && (cond_unsure_q || cond_maybe);
+  assign cut_unsure  = cond_cut && !cond_edge && cond_cnt_q >= HOLD_BITS'(COND_HOLD - 1 - DUT_LAG);
+  assign due_unsure  = fall && since_due_q <= 3'(DUT_LAG);
+  assign start_c     = cond_take && cond_start_q && !take_unsure;
+  assign stop_c      = cond_take && !cond_start_q && !take_unsure;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cond_pend_q  <= 1'b0;
-      cond_start_q <= 1'b0;
-      cond_cnt_q   <= '0;
-      since_due_q  <= '1;
+      cond_pend_q   <= 1'b0;
+      cond_start_q  <= 1'b0;
+      cond_unsure_q <= 1'b0;
+      cond_cnt_q    <= '0;
+      since_due_q   <= '1;
+      due_start_q   <= 1'b0;
     end else begin
-      if (sda_edge_scl_high) begin
-        cond_pend_q  <= 1'b1;
-        cond_start_q <= !sda;
-        cond_cnt_q   <= '0;
+      if (cond_edge) begin
+        cond_pend_q   <= 1'b1;
+        cond_start_q  <= !sda;
+        cond_unsure_q <= cond_maybe;
+        cond_cnt_q    <= '0;
       end else if (cond_due || cond_cut) begin
         cond_pend_q <= 1'b0;
-      end else if (cond_pend_q) begin
+      end else if (cond_pend_q && cond_cnt_q != HOLD_BITS'(COND_HOLD - 1)) begin
         cond_cnt_q <= cond_cnt_q + 1'b1;
       end
-      if (cond_due) since_due_q <= 3'd1;
-      else if (since_due_q != '1) since_due_q <= since_due_q + 1'b1;
+      if (cond_due) begin
+        since_due_q <= 3'd1;
+        due_start_q <= cond_start_q;
+      end else if (since_due_q != '1) begin
+        since_due_q <= since_due_q + 1'b1;
+      end
     end
   end
 
@@ -374,6 +456,9 @@ module trl_i2c_checker
   logic                        prev_drv_q;  // ... and the one before (release while SCL low)
   logic    [    IDLE_BITS-1:0] idle_q;  // cycles since the last SCL edge inside a transfer
   logic    [              1:0] release_q;  // cycles left of the time-out release
+  logic                        addr_unsure_q;  // ST_ADDR after a START the DUT may not have taken
+  logic                        due_own_q;  // the last confirmed condition came in a transfer
+  logic    [              7:0] lost_tail_q;  // cycles left after ST_LOST that a report may end
 
   // write window: byte 3 received, the ACK slot not yet sampled
   logic                        wwin_q;
@@ -428,6 +513,10 @@ module trl_i2c_checker
   logic    [              2:0] held_bytes;
   logic                        partial_now;
   logic    [              7:0] partial_code;
+  logic                        unsure_now;
+  logic                        unsure_own;
+  logic                        unsure_start;
+  logic                        lost_enter;
 
   assign data_rise = rise && bit_q < 4'(ACK_BIT);
   assign ack_rise = rise && bit_q == 4'(ACK_BIT);
@@ -435,9 +524,16 @@ module trl_i2c_checker
   assign byte_v = {shift_q[6:0], sda};
   assign ours_addr = byte_v[7:1] == i2c_addr_i && byte_v[7:1] != 7'd0;  // no general call
   assign in_ours = st_q inside {ST_WR, ST_RD, ST_RD_END};
+  // An unsure outcome in or after a transfer that may be ours loses it; a START out of one not
+  // ours is decoded, as both decoders decode the same address bits if the DUT took it.
+  assign unsure_now = take_unsure || cut_unsure || due_unsure;
+  assign unsure_own = ((take_unsure || cut_unsure) && own_state(st_q)) || (due_unsure && due_own_q);
+  assign unsure_start = ((take_unsure || cut_unsure) && cond_start_q) || (due_unsure && due_start_q);
+  assign lost_enter = (unsure_now && unsure_own && st_q != ST_LOST) ||
+      (byte_done && st_q == ST_ADDR && addr_unsure_q && ours_addr);
   assign xfer_end = (start_c || stop_c) && st_q != ST_IDLE;
   assign trip_seen = v.err_valid && v.wdog_trip;
-  assign trip_ok = st_q inside {ST_ADDR, ST_WR, ST_RD, ST_RD_END} &&
+  assign trip_ok = st_q inside {ST_ADDR, ST_WR, ST_RD, ST_RD_END, ST_LOST} &&
       idle_q >= IDLE_BITS'(WDOG_CYCLES - WDOG_SLACK);
   assign wdog_due = in_ours && idle_q == IDLE_BITS'(WDOG_CYCLES + WDOG_SLACK);
   assign wr_close = ack_rise && ack_q == AK_WORD;
@@ -477,6 +573,9 @@ module trl_i2c_checker
       prev_drv_q <= 1'b0;
       idle_q <= '0;
       release_q <= '0;
+      addr_unsure_q <= 1'b0;
+      due_own_q <= 1'b0;
+      lost_tail_q <= '0;
       wwin_q <= 1'b0;
       wwin_n_q <= '0;
       wwin_rsp_q <= 1'b0;
@@ -534,10 +633,13 @@ module trl_i2c_checker
       if (experr_q && (experr_age_q == 8'(ERR_WAIT) || (v.err_valid && !v.wdog_trip)))
         experr_q <= 1'b0;
       if (release_q != '0) release_q <= release_q - 1'b1;
+      if (cond_due) due_own_q <= own_state(st_q);
+      if (st_q == ST_LOST && (start_c || stop_c)) lost_tail_q <= 8'(ERR_WAIT + DUT_LAG + 1);
+      else if (lost_tail_q != '0) lost_tail_q <= lost_tail_q - 1'b1;
 
       // ---- watchdog model
-      if (rise || fall || start_c || stop_c) idle_q <= '0;
-      else if (st_q inside {ST_ADDR, ST_WR, ST_RD, ST_RD_END} && idle_q != '1)
+      if (rise || fall || start_c || stop_c || unsure_now) idle_q <= '0;
+      else if (st_q inside {ST_ADDR, ST_WR, ST_RD, ST_RD_END, ST_LOST} && idle_q != '1)
         idle_q <= idle_q + 1'b1;
 
       // ---- decoder
@@ -550,6 +652,25 @@ module trl_i2c_checker
         rwin_q <= 1'b0;
         rd_known_q <= 1'b0;
         release_q <= 2'(TRIP_RELEASE);
+        addr_unsure_q <= 1'b0;
+      end else if (unsure_now && (unsure_own || unsure_start)) begin
+        // the DUT is in the transfer or out of it: lost if it may be ours, else the address is
+        // decoded (an unsure STOP out of one not ours leaves the DUT off SDA either way)
+        st_q <= unsure_own ? ST_LOST : ST_ADDR;
+        addr_unsure_q <= !unsure_own;
+        ack_q <= AK_NONE;
+        bit_q <= '0;
+        words_q <= '0;
+        slot_drv_q <= 1'b0;
+        prev_drv_q <= 1'b0;
+        wwin_q <= 1'b0;
+        rwin_q <= 1'b0;
+        rd_known_q <= 1'b0;
+        word_upset_q <= 1'b0;
+        if (unsure_own) begin
+          ptr_known_q <= 1'b0;
+          experr_q <= 1'b0;
+        end
       end else if (start_c || stop_c) begin
         if (partial_now) begin
           experr_q <= 1'b1;
@@ -559,6 +680,7 @@ module trl_i2c_checker
         end
         if (xfer_end && st_q == ST_RD && bit_q == 4'(ACK_BIT) && pos_q == 2'd3) ptr_known_q <= 1'b0;
         st_q <= start_c ? ST_ADDR : ST_IDLE;
+        addr_unsure_q <= 1'b0;
         ack_q <= AK_NONE;
         bit_q <= '0;
         words_q <= '0;
@@ -588,6 +710,9 @@ module trl_i2c_checker
             ST_ADDR: begin
               if (!ours_addr) begin
                 st_q <= ST_OTHER;
+              end else if (addr_unsure_q) begin
+                st_q <= ST_LOST;
+                ptr_known_q <= 1'b0;
               end else begin
                 ack_q <= AK_FIXED;
                 pos_q <= '0;
@@ -687,11 +812,18 @@ module trl_i2c_checker
   endfunction
 
   // Out of reset the target waits for a START (Interface specification, Slow control).
-  logic joined_q;  // a START taken since reset
+  logic joined_q;  // a START taken by both decoders since reset
+  logic due_joined_q;  // joined_q before the last confirmed condition
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) joined_q <= 1'b0;
-    else if (start_c) joined_q <= 1'b1;
+    if (!rst_ni) begin
+      joined_q <= 1'b0;
+      due_joined_q <= 1'b0;
+    end else begin
+      if (cond_due) due_joined_q <= joined_q;
+      if (due_unsure) joined_q <= due_joined_q;
+      else if (start_c) joined_q <= 1'b1;
+    end
   end
 
   // ================================================================ register-bus requests
@@ -726,7 +858,8 @@ module trl_i2c_checker
     );
 
   a_req_stray :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stray |-> in_top && !in_ours)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_stray && st_q != ST_LOST |-> in_top && !in_ours)
   else
     $error(
         "register-bus %s %04h %08h without a byte 3 or a read word (decoder state %s, bit %0d)",
@@ -846,7 +979,8 @@ module trl_i2c_checker
 
   // a cut inside byte 0 (or after a whole word) records nothing
   a_err_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) v.err_valid && !v.wdog_trip |-> experr_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      v.err_valid && !v.wdog_trip && st_q != ST_LOST && lost_tail_q == '0 |-> experr_q)
   else
     $error("error report %02h at %04h with no partial word%s", v.err_code, v.err_addr, cond_note());
 
@@ -944,7 +1078,8 @@ module trl_i2c_checker
   // At every sample of a slot that is not ours to drive, SDA is released.
   a_no_drive_sample :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ack_rise && ack_q inside {AK_NONE, AK_CTL}) || (data_rise && st_q != ST_RD) |-> !v.oe)
+      st_q != ST_LOST &&
+          ((ack_rise && ack_q inside {AK_NONE, AK_CTL}) || (data_rise && st_q != ST_RD)) |-> !v.oe)
   else
     $error(
         "SDA pulled at the SCL rise of a %s slot (decoder state %s)",
@@ -955,7 +1090,7 @@ module trl_i2c_checker
   // While SCL is low, SDA only in a slot of ours or while leaving the one before.
   a_no_drive_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !scl && v.oe && release_q == '0 |-> slot_drv_q || prev_drv_q)
+      st_q != ST_LOST && !scl && v.oe && release_q == '0 |-> slot_drv_q || prev_drv_q)
   else
     $error("SDA pulled while SCL is low outside an ACK slot or read bit (state %s)", st_q.name());
 
@@ -976,34 +1111,23 @@ module trl_i2c_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) fall && oe_q);
 
   // ================================================================ line conditioning
-  // A transfer under way when reset ends is not joined: no SDA drive before the first START
-  // (a request or report there fails a_req_stray or a_err_expected).
+  // A transfer under way when reset ends is not joined: no SDA drive before the first START that
+  // both decoders take (a request or report there fails a_req_stray or a_err_expected), except
+  // in ST_LOST.
   a_no_drive_unjoined :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !joined_q |-> !v.oe)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !joined_q && st_q != ST_LOST |-> !v.oe)
   else $error("SDA pulled before the first START after reset (a transfer not joined)");
 
-  // An SCL fall within DUT_LAG cycles of a condition's last SCL-high cycle has no single answer
-  // (the DUT's filters may be a cycle off this one's): such stimulus fails here, not silently.
-  a_cond_decidable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fall |-> !(cond_pend_q && cond_cnt_q >= HOLD_BITS'(COND_HOLD - 1 - DUT_LAG)) &&
-          since_due_q > 3'(DUT_LAG))
-  else
-    $error(
-        "SCL fell %0d cycles after an SDA edge with SCL high: too close to %0d to decide",
-        cond_pend_q ? 32'(cond_cnt_q) + 1 : COND_HOLD + 32'(since_due_q),
-        COND_HOLD
-    );
-
-  a_first_level_decidable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !scl_first_close && !sda_first_close)
-  else
-    $error(
-        "%s changed within %0d samples of its first level out of reset: too close to decide",
-        scl_first_close ? "SCL" : "SDA",
-        DUT_LAG
-    );
-
+  // Where the DUT may have decided otherwise (a line's first level, the window's end)
+  c_first_level_unsure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) scl_first_close || sda_first_close);
+  c_cond_unsure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) unsure_now);
+  c_unsure_start_other :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      byte_done && st_q == ST_ADDR && addr_unsure_q && !ours_addr);
+  c_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lost_enter);
   c_first_level_low :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (scl_ok && !scl_ok_q && !scl) || (sda_ok && !sda_ok_q && !sda));
