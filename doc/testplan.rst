@@ -124,8 +124,14 @@ i2c checker         ``trl_i2c_checker`` bound to trl_i2c_target (both benches): 
                     SCL; START, repeated START, STOP taking effect after 48 cycles of SCL
                     high, an SCL fall before that making the edge data, a second SDA edge
                     before that making the first take effect at once; no SDA drive before
-                    the first START after reset; 7-bit address; pointer, 32-bit little-endian words) and compares the
-                    DUT's outputs 2 cycles late: every byte 3 of our write gives exactly one
+                    the first START after reset; 7-bit address; pointer, 32-bit little-endian
+                    words) and compares the DUT's outputs 2 cycles late. Where the DUT's
+                    filters, a cycle off, may decide otherwise (a line changing within 2
+                    samples of its first level, an SCL fall within 2 cycles of a window's
+                    end) it accepts either outcome: a START so taken decodes the address
+                    (another device's is checked as one); in or after a transfer that may be
+                    ours, SDA drive, requests and reports go unchecked until the next START
+                    or STOP both take. Then: every byte 3 of our write gives exactly one
                     write request at the pointer with {d3, d2, d1, d0}, answered before its
                     ACK slot is sampled, ACK equal to rsp_ok (no silently dropped write); no
                     request outside a byte 3 or a read word; every refusal with a nonzero

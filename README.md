@@ -202,10 +202,11 @@ Weaknesses found:
   a read's ACK and NACK slots); at the pins and in the model that the first acts at the second
   edge rather than on its own 48th cycle shows only in the report's cycle (allowed 64 cycles), so
   it is checked by the bound assertion `a_cond_on_second_edge` on the target's internals alone.
-- The I2C checker fails a run whose SCL falls within 2 cycles of the 48-cycle window's end, or
-  whose line changes within 2 samples of its first level out of reset (`a_cond_decidable`,
-  `a_first_level_decidable`): there the design's filters and the checker's may differ by a cycle,
-  so those checks are of the stimulus, not of the design.
+- The I2C checker accepts either outcome where the target's filters, a cycle off its own, may
+  decide otherwise (a line changing within 2 samples of its first level out of reset, an SCL
+  fall within 2 cycles of the 48-cycle window's end); where that may leave a transfer to the
+  target's own address started or not, it checks no SDA drive, request or report of that
+  transfer until the next START or STOP.
 - An ABORT or QUARANTINE of the target requested on an orbit-boundary step's own cycle: the
   design checks it before the FSM's transition (no SWAP), so `ctx_abort_step`'s branch for the
   other reading the specification allows (SWAP, the ABORT refused, the QUARANTINE a plain one)
