@@ -516,6 +516,7 @@ module trl_i2c_checker
   logic                        unsure_now;
   logic                        unsure_own;
   logic                        unsure_start;
+  logic                        unsure_turn;
   logic                        lost_enter;
 
   assign data_rise = rise && bit_q < 4'(ACK_BIT);
@@ -529,6 +530,8 @@ module trl_i2c_checker
   assign unsure_now = take_unsure || cut_unsure || due_unsure;
   assign unsure_own = ((take_unsure || cut_unsure) && own_state(st_q)) || (due_unsure && due_own_q);
   assign unsure_start = ((take_unsure || cut_unsure) && cond_start_q) || (due_unsure && due_start_q);
+  // (an unsure STOP out of a transfer not ours leaves the DUT off SDA either way)
+  assign unsure_turn = unsure_now && (unsure_own || unsure_start);
   assign lost_enter = (unsure_now && unsure_own && st_q != ST_LOST) ||
       (byte_done && st_q == ST_ADDR && addr_unsure_q && ours_addr);
   assign xfer_end = (start_c || stop_c) && st_q != ST_IDLE;
@@ -653,25 +656,7 @@ module trl_i2c_checker
         rd_known_q <= 1'b0;
         release_q <= 2'(TRIP_RELEASE);
         addr_unsure_q <= 1'b0;
-      end else if (unsure_now && (unsure_own || unsure_start)) begin
-        // the DUT is in the transfer or out of it: lost if it may be ours, else the address is
-        // decoded (an unsure STOP out of one not ours leaves the DUT off SDA either way)
-        st_q <= unsure_own ? ST_LOST : ST_ADDR;
-        addr_unsure_q <= !unsure_own;
-        ack_q <= AK_NONE;
-        bit_q <= '0;
-        words_q <= '0;
-        slot_drv_q <= 1'b0;
-        prev_drv_q <= 1'b0;
-        wwin_q <= 1'b0;
-        rwin_q <= 1'b0;
-        rd_known_q <= 1'b0;
-        word_upset_q <= 1'b0;
-        if (unsure_own) begin
-          ptr_known_q <= 1'b0;
-          experr_q <= 1'b0;
-        end
-      end else if (start_c || stop_c) begin
+      end else if (start_c || stop_c || unsure_turn) begin
         if (partial_now) begin
           experr_q <= 1'b1;
           experr_code_q <= partial_code;
@@ -679,8 +664,19 @@ module trl_i2c_checker
           experr_age_q <= '0;
         end
         if (xfer_end && st_q == ST_RD && bit_q == 4'(ACK_BIT) && pos_q == 2'd3) ptr_known_q <= 1'b0;
-        st_q <= start_c ? ST_ADDR : ST_IDLE;
-        addr_unsure_q <= 1'b0;
+        if (unsure_turn) begin
+          // the DUT is in the transfer or out of it: lost if it may be ours, else the address
+          // is decoded
+          st_q <= unsure_own ? ST_LOST : ST_ADDR;
+          addr_unsure_q <= !unsure_own;
+          if (unsure_own) begin
+            ptr_known_q <= 1'b0;
+            experr_q <= 1'b0;
+          end
+        end else begin
+          st_q <= start_c ? ST_ADDR : ST_IDLE;
+          addr_unsure_q <= 1'b0;
+        end
         ack_q <= AK_NONE;
         bit_q <= '0;
         words_q <= '0;
