@@ -758,12 +758,28 @@ i2c_double_edge    small  two SDA edges 26..45 cycles apart, SCL held high (the 
 The unit bench's parts ``ring`` (the two ring cases, then its basic, partial, broken and random
 parts with every fall ringing, then basic, partial and random with SCL 10 ns late at the target,
 so a zero-hold SDA change's filtered edge and the SCL fall share a cycle, at least 1,000 times)
-and ``reset_foreign`` (the 16 resets, then 23 with the ACK slot ending 0..22 cycles after the
+and ``reset_foreign`` (the 16 resets, then 41 with the ACK slot ending 0..40 cycles after the
 release, each followed by a read and a write of the word at 0x0008; across each reset at most the
-SCL edge still in the filter is lost (two in the 23) and none is made) are runs of their own for
-each seed of ``make unit_i2c``; its part ``all`` also flips each START/STOP candidate bit of each
-control-state copy as a START and a STOP take effect, and each filter copy's first-level flag with
-the lines high.
+SCL edge still in the filter is lost and none is made; in the 41 the SCL fall ending the slot is
+lost too when it reaches the pins up to 21 cycles after the release cycle, the first whose
+closing edge samples ``rst_ni`` high, is kept from 28 and may be either between) are runs of
+their own for each seed of ``make unit_i2c``; its part ``all`` also flips each START/STOP
+candidate bit of each control-state copy as a START and a STOP take effect, and each filter
+copy's first-level flag with the lines high.
+
+Its part ``reset_start``, also a run of its own, holds ``rst_ni`` low 4..12 cycles on the idle
+bus and releases it N = 20..40 cycles (each; at the pins, from the release cycle to the first
+cycle sampling the SDA fall) before the START of
+
+* a write [own address W] [pointer] [4 bytes] STOP: the START seen (every byte ACKed, the word in
+  the responder's store) or not (Slow control: within the filter's first level; no ACK, no
+  request, SDA never pulled, and the same write after tBUF works); not seen up to N = 21 (fewer
+  than 24 samples), seen from N = 28; the word then read back;
+* a read from another device whose data bytes spell [own address W] [0x0008] [0x03A55A01]: SDA
+  never pulled, no request or report; then a read, a write and a read of an own word.
+
+No SCL edge is lost or made over these resets. The run prints N at the pins and the write's
+outcomes. The bench clears the controller's tBUF wait after the release for these STARTs.
 
 Its part ``start_spike``, also a run of its own, puts the controller's SDA spike on every START
 and repeated START at tHD;STA 260 ns (Design review, I2C line-conditioning review, L3): 18 cases

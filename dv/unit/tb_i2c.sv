@@ -100,7 +100,7 @@ module tb_i2c;
   int n_reqs = 0;
   int n_scl_edges_seen = 0;  // filtered SCL edges inside the target
   int n_scl_edges_lost = 0;  // controller edges still in the filter at a reset
-  int n_resets = 0;  // test_reset_foreign cases
+  int n_resets = 0;  // test_reset_foreign and test_reset_start cases
   int n_same_cycle = 0;  // filtered SDA edges in the cycle of a filtered SCL fall
   int wdog_latency_min = 0;
   int wdog_latency_max = 0;
@@ -821,26 +821,115 @@ module tb_i2c;
                      n_same_cycle - same_before));
   endtask
 
+  // ---------------------------------------------------------------- reset timing at the pins
+  // Out of reset a filter takes its first level after 24 equal samples (Slow control). For a line
+  // change first sampled N cycles after the release cycle (the first whose closing edge samples
+  // rst_ni high): with N <= 21 the filter cannot have 24 samples of the old level (at most two of
+  // them taken by the synchronizer before the release), so the new level is its first, with no
+  // edge; with N >= 28 (24 samples, the two synchronizer stages, two cycles of slack) the old level
+  // is, and the change is an edge; in between either.
+  localparam int FIRST_NEW_MAX = 21;
+  localparam int FIRST_OLD_MIN = 28;
+
+  bit scl_watch = 0;  // record the time of the line's next change
+  bit sda_watch = 0;
+  realtime scl_watch_t;
+  realtime sda_watch_t;
+
+  always @(scl_line)
+    if (scl_watch) begin
+      scl_watch_t = $realtime;
+      scl_watch   = 0;
+    end
+  always @(sda_line)
+    if (sda_watch) begin
+      sda_watch_t = $realtime;
+      sda_watch   = 0;
+    end
+
+  // Index of the last rising clock edge at or before t (edge k at 1.25 + 2.5 (k - 1) ns).
+  function automatic longint edge_index(input realtime t);
+    longint ps;
+    ps = longint'(t * 1000.0);
+    return (ps < 1250) ? 0 : (ps - 1250) / 2500 + 1;
+  endfunction
+
+  // Cycles from the release cycle (edge rel) to the first edge sampling a change at t: lo..hi,
+  // two values for a change on an edge (sampled there or at the next).
+  function automatic void pin_cycles(input realtime t, input longint rel, output int lo,
+                                     output int hi);
+    longint ps;
+    ps = longint'(t * 1000.0);
+    hi = int'(edge_index(t) + 1 - rel);
+    lo = (ps >= 1250 && (ps - 1250) % 2500 == 0) ? hi - 1 : hi;
+  endfunction
+
+  // "a..b,c" of the set bits.
+  function automatic string set_text(input bit [63:0] set);
+    string s;
+    int i;
+    int j;
+    s = "";
+    i = 0;
+    while (i < 64) begin
+      if (set[i]) begin
+        j = i;
+        while (j < 63 && set[j+1]) j++;
+        s = {s, (s == "") ? "" : ",", (j == i) ? $sformatf("%0d", i) : $sformatf("%0d..%0d", i, j)};
+        i = j + 1;
+      end else begin
+        i++;
+      end
+    end
+    return (s == "") ? "none" : s;
+  endfunction
+
+  string lost_by_tail = "";  // SCL edges lost per case of test_reset_foreign's short held phases
+
   // rst_ni low for n_low cycles, offset cycles into the controller's held phase, which ends tail
   // cycles after the release.
   task automatic reset_in_pause(input int offset, input int n_low, input int tail);
     /*verilator no_inline_task*/
     int lost;
+    int min_lost;
     int max_lost;
+    longint rel;
+    int n_lo;
+    int n_hi;
     while (!u_ctrl.in_pause) @(posedge clk);
     repeat (offset) @(posedge clk);
     rst_n <= 1'b0;
+    scl_watch = 1;  // SCL is held until the phase ends
     repeat (n_low) @(posedge clk);
     rst_n <= 1'b1;
+    rel = edge_index($realtime) + 1;
     // the filters have taken the lines' levels (24 samples), before the held phase ends or, with a
     // short one, after the edge that ends it
     repeat ((tail < 60) ? tail + 60 : 60) @(posedge clk);
-    // at most the edge still in the filter at the reset is lost, and with a short held phase the
-    // edge ending it, taken as the first level; out of reset there is no edge
-    max_lost = (tail < 60) ? 2 : 1;
+    // at most the edge still in the filter at the reset is lost; with a short held phase the edge
+    // ending it too, when the filter may take its level as the first (FIRST_NEW_MAX and
+    // FIRST_OLD_MIN, at the pins); out of reset there is no edge
+    min_lost = 0;
+    max_lost = 1;
+    if (tail < 60) begin
+      if (scl_watch) fail($sformatf("held phase %0d cycles after the release did not end", tail));
+      pin_cycles(scl_watch_t, rel, n_lo, n_hi);
+      if (n_hi <= FIRST_NEW_MAX) min_lost = 1;
+      if (n_lo < FIRST_OLD_MIN) max_lost = 2;
+    end
+    scl_watch = 0;
     lost = u_ctrl.n_scl_edges - n_scl_edges_seen - n_scl_edges_lost;
-    if (lost < 0 || lost > max_lost)
-      fail($sformatf("%0d SCL edges lost over a reset, held %0d cycles after it", lost, tail));
+    if (lost < min_lost || lost > max_lost)
+      fail($sformatf(
+           "%0d SCL edges lost over a reset, held %0d cycles after it%s, expected %0d..%0d",
+           lost,
+           tail,
+           (tail < 60) ? $sformatf(" (SCL fell %0d..%0d cycles after the release at the pins)",
+                                   n_lo, n_hi) : "",
+           min_lost,
+           max_lost
+           ));
+    if (tail < 60) lost_by_tail = {lost_by_tail, $sformatf("%0d", lost)};
     n_scl_edges_lost += lost;
   endtask
 
@@ -897,9 +986,9 @@ module tb_i2c;
 
   // In the device's ACK slot (SCL high, SDA low) at 20, 35, 50 cycles for 4, 8, 12 cycles; then
   // elsewhere in the transfer: address bit 7, data bit 7, a controller ACK and the final NACK (SCL
-  // high), a data bit's SCL-low phase, and two drawn places. Last, the ACK slot ends 0..22 cycles
-  // after the release: SCL falls and SDA may change while the filters take their first levels
-  // (at 23..26 the change is within 2 samples of them, which the checker leaves undecided).
+  // high), a data bit's SCL-low phase, and two drawn places. Last, the ACK slot ends 0..40 cycles
+  // after the release: SCL falls and SDA may change before, while or after the filters take their
+  // first levels.
   task automatic test_reset_foreign();
     /*verilator no_inline_task*/
     int offsets[3] = '{20, 35, 50};
@@ -912,7 +1001,193 @@ module tb_i2c;
     reset_foreign_case(9 + 9 * 3 + 2, 1, 20 + rnd(31), 4 + rnd(9));
     for (int k = 0; k < 2; k++)
       reset_foreign_case(rnd(9 + 9 * 7), rnd(2), 20 + rnd(31), 4 + rnd(9));
-    for (int tail = 0; tail < 23; tail++) reset_foreign_case(8, 0, 20, 4, tail);
+    for (int tail = 0; tail <= 40; tail++) reset_foreign_case(8, 0, 20, 4, tail);
+    $display(
+        "tb_i2c reset_foreign SCL edges lost, the held phase ending 0..40 cycles after the release: %s",
+        lost_by_tail);
+  endtask
+
+  // rst_ni low for n_low cycles on the idle bus, released so that an SDA change made on return is
+  // first sampled n cycles after the release cycle (edge rel); the controller's wait of tBUF after
+  // a release is cleared, so a START may come at once.
+  task automatic reset_before(input int n, input int n_low, output longint rel);
+    /*verilator no_inline_task*/
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (n_low) @(posedge clk);
+    rst_n <= 1'b1;
+    rel = edge_index($realtime) + 1;
+    sda_watch = 1;
+    repeat (n) @(posedge clk);  // edge rel + n - 1; u_ctrl set free_at at the release
+    u_ctrl.free_at = 0.0;
+    #(real'(1 + rnd(2499)) / 1000.0);  // off the edge
+  endtask
+
+  bit [63:0] start_n_acked = '0;  // test_reset_start: N at the pins of the START of each outcome
+  bit [63:0] start_n_unseen = '0;
+  bit [63:0] start_n_all = '0;
+  int n_start_acked = 0;
+  int n_start_unseen = 0;
+
+  // n_pins: cycles from the release to the START's SDA fall at the pins, which must be the n the
+  // bench timed.
+  function automatic void start_pins(input longint rel, input int n, input string what,
+                                     output int n_pins);
+    int n_lo;
+    if (sda_watch) begin
+      fail($sformatf("%s: no SDA change after the release", what));
+      sda_watch = 0;
+      n_pins = -1;
+      return;
+    end
+    pin_cycles(sda_watch_t, rel, n_lo, n_pins);
+    if (n_lo != n || n_pins != n)
+      fail($sformatf("%s: SDA fell %0d..%0d cycles after the release, %0d meant", what, n_lo,
+                     n_pins, n));
+    if (n_pins >= 0 && n_pins < 64) start_n_all[n_pins] = 1'b1;
+  endfunction
+
+  // A write [own W] [pointer] [4 data bytes] STOP whose START's SDA falls n cycles after the
+  // release at the pins, rst_ni low 4..12 cycles, the bus idle before. Either the START is seen:
+  // every byte ACKed and the word written; or not (Slow control: not seen within the filter's
+  // first level): no byte ACKed, no request, SDA never pulled, and after tBUF the same write
+  // works; up to FIRST_NEW_MAX only the second, from FIRST_OLD_MIN only the first. Then a read of
+  // the word; no SCL edge is lost or made over the reset.
+  task automatic reset_start_write(input int n);
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [31:0] word;
+    bit ack;
+    bit ack_addr;
+    bit done;
+    int n_acks;
+    int n_oe;
+    int n_pins;
+    int p;
+    int scl_unseen_before;  // controller SCL edges not seen by the target
+    longint rel;
+    string what;
+    what = $sformatf("START %0d cycles after a reset, own write", n);
+    p = 4 * rnd(64);
+    random_data(data, 4);
+    word = {data[3], data[2], data[1], data[0]};
+    scl_unseen_before = u_ctrl.n_scl_edges - n_scl_edges_seen;
+    reset_before(n, 4 + rnd(9), rel);
+    done = 0;
+    n_oe = 0;
+    n_acks = 0;
+    fork
+      begin
+        u_ctrl.start_cond();
+        u_ctrl.send_byte({own_addr, 1'b0}, ack_addr);
+        u_ctrl.send_byte(8'(p >> 8), ack);
+        n_acks += int'(ack);
+        u_ctrl.send_byte(8'(p), ack);
+        n_acks += int'(ack);
+        for (int i = 0; i < 4; i++) begin
+          if (i == 3 && ack_addr) exp_req_q.push_back('{1'b1, p, word});
+          u_ctrl.send_byte(data[i], ack, i == 3);
+          n_acks += int'(ack);
+        end
+        u_ctrl.stop_cond();
+        done = 1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        if (sda_oe !== 1'b0) n_oe++;
+      end
+    join
+    start_pins(rel, n, what, n_pins);
+    settle(what);
+    if (ack_addr) begin
+      if (n_acks != 6) fail($sformatf("%s: address ACKed, %0d of 6 bytes after it", what, n_acks));
+      if (!rf_mem.exists(p) || rf_mem[p] != word)
+        fail($sformatf("%s: address ACKed, register %04h holds %08h, written %08h", what, p,
+                       rf_mem.exists(p) ? rf_mem[p] : 0, word));
+      exp_mem[p] = word;
+      n_words_written++;
+      bfm_ptr = (p + 4) & 16'hFFFF;
+      if (n_pins <= FIRST_NEW_MAX) fail($sformatf("%s: seen, within the first level", what));
+      n_start_acked++;
+      if (n_pins >= 0 && n_pins < 64) start_n_acked[n_pins] = 1'b1;
+    end else begin
+      if (n_oe != 0)
+        fail($sformatf("%s: address not ACKed, i2c_sda_oe_o 1 for %0d cycles", what, n_oe));
+      check_kept(p, what);
+      if (n_pins >= FIRST_OLD_MIN) fail($sformatf("%s: not seen, after the first level", what));
+      n_start_unseen++;
+      if (n_pins >= 0 && n_pins < 64) start_n_unseen[n_pins] = 1'b1;
+      write_txn(p, data);
+    end
+    point_rstart(p);
+    read_txn(4, 1);
+    settle($sformatf("%s, read back", what));
+    if (u_ctrl.n_scl_edges - n_scl_edges_seen != scl_unseen_before)
+      fail($sformatf("%s: %0d SCL edges lost over the reset on the idle bus", what,
+                     u_ctrl.n_scl_edges - n_scl_edges_seen - scl_unseen_before));
+    n_resets++;
+  endtask
+
+  // A read from another device (other_read_txn, its data bytes spelling [own address W] [pointer
+  // 0x0008] [word 0x03A55A01]) whose START's SDA falls n cycles after the release at the pins:
+  // seen or not, the target stays off SDA and makes no request or report; then a read, a write
+  // and a read of an own word work.
+  task automatic reset_start_foreign(input int n);
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [7:0] own_w;
+    bit done;
+    int n_oe;
+    int n_pins;
+    int p;
+    int scl_unseen_before;
+    longint rel;
+    string what;
+    what = $sformatf("START %0d cycles after a reset, another device's read", n);
+    own_w = {own_addr, 1'b0};
+    data = {own_w, 8'h00, 8'h08, 8'h01, 8'h5A, 8'hA5, 8'h03};
+    scl_unseen_before = u_ctrl.n_scl_edges - n_scl_edges_seen;
+    reset_before(n, 4 + rnd(9), rel);
+    done = 0;
+    n_oe = 0;
+    fork
+      begin
+        u_ctrl.other_read_txn(other_addr(), data);
+        done = 1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        if (sda_oe !== 1'b0) n_oe++;
+      end
+    join
+    start_pins(rel, n, what, n_pins);
+    if (n_oe != 0) fail($sformatf("%s: i2c_sda_oe_o 1 for %0d cycles", what, n_oe));
+    settle(what);
+    p = 4 * rnd(64);
+    point_rstart(p);
+    read_txn(4, 1);
+    random_data(data, 4);
+    write_txn(p, data);
+    point_rstart(p);
+    read_txn(4, 1);
+    settle($sformatf("%s, own transfers after it", what));
+    if (u_ctrl.n_scl_edges - n_scl_edges_seen != scl_unseen_before)
+      fail($sformatf("%s: %0d SCL edges lost over the reset on the idle bus", what,
+                     u_ctrl.n_scl_edges - n_scl_edges_seen - scl_unseen_before));
+    n_resets++;
+  endtask
+
+  // The START of an own write and of another device's read n = 20..40 cycles after the release.
+  task automatic test_reset_start();
+    /*verilator no_inline_task*/
+    for (int n = 20; n <= 40; n++) begin
+      reset_start_write(n);
+      reset_start_foreign(n);
+    end
+    $display(
+        "tb_i2c reset_start START N at the pins %s; own write ACKed %0d (N %s), not ACKed %0d (N %s)",
+        set_text(start_n_all), n_start_acked, set_text(start_n_acked), n_start_unseen,
+        set_text(start_n_unseen));
   endtask
 
   task automatic test_random();
@@ -1084,7 +1359,7 @@ module tb_i2c;
   // ---------------------------------------------------------------- main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    // all: every part but cut, ring, reset_foreign, start_spike and double_edge
+    // all: every part but cut, ring, reset_foreign, reset_start, start_spike and double_edge
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("spike_pct=%d", spike_pct)) spike_pct = 30;
     if (!$value$plusargs("txns=%d", num_txns)) num_txns = 60;
@@ -1118,6 +1393,7 @@ module tb_i2c;
     if (test_name == "cut") test_cut();  // a run of its own (dv/unit/i2c.mk)
     if (test_name == "ring") test_ring();
     if (test_name == "reset_foreign") test_reset_foreign();
+    if (test_name == "reset_start") test_reset_start();
     if (test_name == "start_spike") test_start_spike();
     if (test_name == "double_edge") test_double_edge();
 
