@@ -785,7 +785,11 @@ cycle sampling the SDA fall) before the START of
   never pulled, no request or report; then a read, a write and a read of an own word.
 
 No SCL edge is lost or made over these resets. The run prints N at the pins and the write's
-outcomes. The bench clears the controller's tBUF wait after the release for these STARTs.
+outcomes (seeds 1..3: not seen at N = 20..23, seen at 24..40; in ``reset_foreign`` the SCL fall
+is lost with the held phase ending up to 24 cycles after the release). The bench clears the
+controller's tBUF wait after the release for these STARTs. Checker covers of the unit instance
+per seed 1, 2, 3, ``reset_foreign`` + ``reset_start``: ``c_first_level_unsure`` 5 + 10,
+``c_cond_unsure`` 0 + 12, ``c_unsure_start_other`` 0 + 4, ``c_lost`` 0 + 4.
 
 Its part ``start_spike``, also a run of its own, puts the controller's SDA spike on every START
 and repeated START at tHD;STA 260 ns (Design review, I2C line-conditioning review, L3): 18 cases
