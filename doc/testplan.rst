@@ -789,6 +789,24 @@ Self-check on a scratch copy of the checker, seeds 1..3: with a second edge that
 it fails ``a_err_expected`` (the first PARTIAL_STOP), with one ignored while the first waits
 ``a_no_drive_low``.
 
+Its part ``cond_edge``, also a run of its own, makes one SDA edge with SCL high and the SCL fall
+K core cycles after it at the pins, both half a cycle after a clock edge, for every K of 48..56.
+SDA is seen 4 cycles behind SCL, so K = 52 puts the filtered fall in the 48th cycle of the
+START/STOP window; within 2 of it (50..54) either outcome is accepted, below it the edge must be a
+data change, above it a START or STOP. 22 cases per K, each then 3 bits and STOP:
+
+* own write after 0..3 bytes of a word (0 or 1 whole word before), SDA rising and falling in bit 7
+  of the next byte: the partial word at the word, PARTIAL_STOP or (START taken) PARTIAL_RSTART,
+  reported at the edge or at the STOP; nothing written;
+* own read, in the controller's slot of byte 0..3: ACK then SDA rising, 8 bits read and NACKed
+  after it (the next byte, after byte 3 with the next word's read, or 0xFF and no read); NACK then
+  SDA falling;
+* four transfers to another device, and the idle bus with SDA falling and rising: no drive, request
+  or report.
+
+Each case is followed by a read at the pointer the outcome gives and a word written and read back
+there. The outcomes seen (writes with 1..3 bytes, reads after an ACK) are counted per K.
+
 Refused context-window reads
 ----------------------------
 

@@ -577,6 +577,28 @@ module tb_i2c_ctrl (
     stop_cond();
   endtask
 
+  // One SCL clock of the controller's with SDA at first, then an SDA edge tSU;STO (plus up to a
+  // cycle) after the SCL rise, half a cycle after a core clock edge; returns k_cycles core cycles
+  // later with SCL high, so the caller's next clock makes the SCL fall exactly k_cycles after the
+  // edge at the pins (a START or STOP candidate near the end of its 48-cycle window).
+  task automatic edge_before_fall(input bit first, input int k_cycles);
+    /*verilator no_inline_task*/
+    realtime ring_ns;
+    bit rings;
+    rings = fall_rings();
+    scl_ctl = 1'b0;
+    drive_allowed = 0;
+    sda_ctl = first;
+    ring_ns = 0.0;
+    if (rings) ring(ring_ns);
+    #(T_LOW - ring_ns + jitter());
+    scl_ctl = 1'b1;
+    #(T_SU_STO);
+    @(negedge clk_i);
+    sda_ctl = !first;
+    repeat (k_cycles) @(negedge clk_i);
+  endtask
+
   // A read from another device, the bench playing that device: START, its address with R, its ACK
   // (SDA low in the ninth clock), its data bytes, each ACKed by the controller but the last
   // (NACK), STOP. Every slot is the controller's side, so the checks flag any pull by the target.

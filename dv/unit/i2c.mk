@@ -2,7 +2,7 @@
 # Makefile or alone (make -f dv/unit/i2c.mk unit_i2c). I2C_SEEDS / I2C_TXNS change the runs.
 
 I2C_SEEDS   ?= 1 2 3
-I2C_PARTS   := all cut ring reset_foreign start_spike double_edge
+I2C_PARTS   := all cut ring reset_foreign start_spike double_edge cond_edge
 I2C_TXNS    ?= 60
 I2C_OUT     ?= $(if $(BUILD),$(BUILD),build)
 I2C_RTL      = rtl/trl_pkg.sv rtl/trl_reg_if.sv rtl/trl_tmr_reg.sv rtl/trl_sync2.sv \

@@ -147,6 +147,11 @@ module tb_i2c;
   } bus_req_t;
 
   bus_req_t exp_req_q[$];
+  // A read the specification allows but does not require (an SDA edge it lets be taken either
+  // way), accepted once when none is expected.
+  bus_req_t maybe_req;
+  bit maybe_req_on = 0;
+  int n_maybe_reqs = 0;
   int rsp_due = 0;  // cycles to the response, 0 none outstanding
   bit rsp_ok_n;
   int unsigned rsp_rdata_n;
@@ -175,7 +180,11 @@ module tb_i2c;
         n_reqs++;
         got = '{bus.req_write, int'(bus.req_addr), bus.req_wdata};
         if (rsp_due > 0) fail("register-bus request while one is outstanding");
-        if (exp_req_q.size() == 0) begin
+        if (exp_req_q.size() == 0 && maybe_req_on && got.write == maybe_req.write &&
+            got.addr == maybe_req.addr) begin
+          maybe_req_on = 0;
+          n_maybe_reqs++;
+        end else if (exp_req_q.size() == 0) begin
           fail($sformatf("unexpected bus %s at %04h", got.write ? "write" : "read", got.addr));
         end else begin
           exp = exp_req_q.pop_front();
@@ -223,6 +232,9 @@ module tb_i2c;
   } err_rec_t;
 
   err_rec_t exp_err_q[$];
+  int maybe_code = -1;  // a code the next expected report may carry instead, -1 none
+  int last_err_code = -1;
+  longint last_err_cycle = -1;
   longint cycle = 0;
   longint wdog_from_cycle = -1;  // cycle of the last SCL edge before a provoked time-out
 
@@ -232,13 +244,16 @@ module tb_i2c;
     if (rst_n && dut.scl_edge) n_scl_edges_seen++;  // filter bookkeeping (white box)
     if (rst_n && dut.sda_edge && dut.scl_fall) n_same_cycle++;
     if (rst_n && err_valid) begin
+      last_err_code  = int'(err_code);
+      last_err_cycle = cycle;
       if (exp_err_q.size() == 0) begin
         fail($sformatf(
              "unexpected error report %02h at %04h trip %0d", err_code, err_addr, wdog_trip));
       end else begin
         err_rec_t e;
         e = exp_err_q.pop_front();
-        if (int'(err_code) != e.code || int'(err_addr) != e.addr || wdog_trip != e.trip)
+        if ((int'(err_code) != e.code && int'(err_code) != maybe_code) ||
+            int'(err_addr) != e.addr || wdog_trip != e.trip)
           fail($sformatf(
                "error report %02h at %04h trip %0d, expected %02h at %04h trip %0d",
                err_code,
@@ -1081,10 +1096,278 @@ module tb_i2c;
       fail($sformatf("%0d close SDA edges, 35 expected", u_ctrl.n_close_edges - close_before));
   endtask
 
+  // An SDA edge with SCL high and the SCL fall K core cycles after it at the pins (Interface
+  // specification, Slow control). SDA is seen 4 cycles behind SCL, so the filtered fall comes K - 4
+  // cycles after the filtered edge, in the 48th cycle of the START/STOP window at K = 52. The
+  // target's filters and the checker's may be a cycle apart: within COND_K_UNSURE of 52 either
+  // outcome stands, below that the edge is a data change, above it a START or STOP. The sweep goes
+  // 2 further each side.
+  localparam int COND_SDA_LAG = 4;
+  localparam int COND_K_END = COND_HOLD + COND_SDA_LAG;  // the fall in the window's 48th cycle
+  localparam int COND_K_UNSURE = 2;
+  localparam int COND_K_SWEEP = COND_K_UNSURE + 2;
+  localparam int COND_K_LO = COND_K_END - COND_K_SWEEP;
+  localparam int COND_K_HI = COND_K_END + COND_K_SWEEP;
+  localparam int COND_CASES_PER_K = 22;  // 8 writes, 8 reads, 4 other-device, 2 idle
+
+  int n_cond_taken[COND_K_HI-COND_K_LO+1];  // visible outcomes per K: START or STOP
+  int n_cond_data[COND_K_HI-COND_K_LO+1];  // ... data change
+  int n_cond_cases = 0;
+
+  // One of two texts as a string (a ternary of literals of unequal length prints padded).
+  function automatic string str_if(input bit c, input string if_set, input string if_clear);
+    return c ? if_set : if_clear;
+  endfunction
+
+  // 1: the edge must be taken as START or STOP, 0: it must be a data change, -1: either.
+  function automatic int cond_sure(input int k);
+    if (k - COND_K_END > COND_K_UNSURE) return 1;
+    if (COND_K_END - k > COND_K_UNSURE) return 0;
+    return -1;
+  endfunction
+
+  function automatic void cond_outcome(input int k, input bit taken, input string what);
+    int sure;
+    sure = cond_sure(k);
+    if (taken) n_cond_taken[k-COND_K_LO]++;
+    else n_cond_data[k-COND_K_LO]++;
+    if (sure >= 0 && taken != sure)
+      fail($sformatf(
+           "%s, K %0d: the edge was taken as %s, the specification gives %s",
+           what,
+           k,
+           str_if(taken, "START/STOP", "data"),
+           str_if(sure == 1, "START/STOP", "data")
+           ));
+  endfunction
+
+  // After each case: a read at the pointer the outcome left, then a word written there and read
+  // back.
+  task automatic cond_edge_after(input string what);
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    int p;
+    settle(what);
+    p = bfm_ptr;
+    read_txn(4);
+    random_data(data, 4);
+    write_txn(p, data);
+    point_rstart(p);
+    read_txn(4, 1);
+    settle($sformatf("after %s", what));
+    n_cond_cases++;
+  endtask
+
+  // Own write: 0 or 1 whole word, m bytes of the next, then bit 7 of byte m with SDA rising (STOP
+  // candidate) or falling (START), 3 bits more and STOP. Taken, the write ends at the edge (a
+  // START then gets 3 address bits); else byte m is cut by the STOP. For m > 0 the partial word is
+  // reported at the edge (PARTIAL_STOP, PARTIAL_RSTART after a START) or at the STOP
+  // (PARTIAL_STOP); nothing is written and the pointer stays at the word.
+  task automatic cond_edge_write(input int k, input int m, input bit rise);
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [31:0] word;
+    bit ack;
+    bit taken;
+    int sure;
+    int code_taken;
+    longint stop_at;
+    string what;
+    what = $sformatf("K %0d, write, SDA %s in bit 7 of byte %0d", k,
+                     str_if(rise, "rising", "falling"), m);
+    sure = cond_sure(k);
+    random_data(data, 4 * rnd(2) + m);
+    bfm_ptr = 4 * rnd(60);  // ordinary registers: every word accepted
+    u_ctrl.address_ptr(bfm_ptr);
+    foreach (data[i]) begin
+      word[8*(i%4)+:8] = data[i];
+      if (i % 4 == 3) exp_req_q.push_back('{1'b1, bfm_ptr, word});
+      u_ctrl.send_byte(data[i], ack, i % 4 == 3);
+      if (!ack) fail($sformatf("%s: byte %0d of the word at %04h not ACKed", what, i % 4, bfm_ptr));
+      if (i % 4 == 3) begin
+        exp_mem[bfm_ptr] = word;
+        n_words_written++;
+        bfm_ptr += 4;
+      end
+    end
+    code_taken = rise ? int'(ERR_PARTIAL_STOP) : int'(ERR_PARTIAL_RSTART);
+    if (m > 0) begin
+      exp_err_q.push_back('{(sure == 1) ? code_taken : int'(ERR_PARTIAL_STOP), bfm_ptr, 1'b0});
+      maybe_code = (sure == -1) ? code_taken : -1;
+      n_partial++;
+    end
+    last_err_cycle = -1;
+    u_ctrl.edge_before_fall(!rise, k);
+    u_ctrl.send_bits(8'(rnd(256)), 3);
+    stop_at = cycle;
+    u_ctrl.stop_cond();
+    settle(what);
+    maybe_code = -1;
+    if (m > 0) begin
+      // reported before the STOP's clock: the edge was taken
+      taken = last_err_cycle >= 0 && last_err_cycle < stop_at;
+      if (!rise && taken != (last_err_code == int'(ERR_PARTIAL_RSTART)))
+        fail($sformatf(
+             "%s: report %02h %0d cycles %s the STOP's clock",
+             what,
+             last_err_code,
+             taken ? stop_at - last_err_cycle : last_err_cycle - stop_at,
+             str_if(taken, "before", "after")
+             ));
+      cond_outcome(k, taken, what);
+    end
+    cond_edge_after(what);
+  endtask
+
+  // Own read of the word at p, bytes 0..j, the last one's slot the edge's: ACK with SDA then
+  // rising (STOP candidate), or NACK with SDA falling (START). After the ACK the controller reads
+  // 8 bits and NACKs them: taken, the target is off the bus (0xFF) and reads nothing; else it sends
+  // byte j + 1 (after byte 3, byte 0 of p + 4, read then). After the NACK, 3 bits. Then STOP.
+  task automatic cond_edge_read(input int k, input int j, input bit ack_rise);
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [7:0] b;
+    logic [7:0] next_byte;
+    int unsigned word;
+    bit ack;
+    bit seen;
+    bit taken;
+    int p;
+    int sure;
+    int maybe_before;
+    string what;
+    what = $sformatf("K %0d, read, %s in the slot of byte %0d", k,
+                     str_if(ack_rise, "ACK then SDA rising", "NACK then SDA falling"), j);
+    sure = cond_sure(k);
+    p = 4 * rnd(60);
+    // no 0xFF byte in the two words: a byte of them tells the target's send from SDA released
+    random_data(data, 8);
+    foreach (data[i]) if (data[i] == 8'hFF) data[i] = 8'hFE;
+    write_txn(p, data);
+    point_rstart(p);
+    u_ctrl.send_byte({own_addr, 1'b1}, ack);
+    if (!ack) fail($sformatf("%s: own address (read) not ACKed", what));
+    exp_req_q.push_back('{1'b0, p, 0});
+    word = exp_read(p);
+    for (int i = 0; i <= j; i++) begin
+      if (i < j) begin
+        u_ctrl.recv_byte(b, 1, i == 0);
+      end else begin
+        for (int bit_idx = 7; bit_idx >= 0; bit_idx--) begin
+          u_ctrl.bit_slot(1'b1, 1'b0,
+                          (bit_idx == 7 && i == 0) ? u_ctrl.CAT_RD_FIRST : u_ctrl.CAT_RD, seen);
+          b[bit_idx] = seen;
+        end
+      end
+      if (b != 8'(word >> (8 * i)))
+        fail($sformatf("%s: byte %0d %02h, expected %02h", what, i, b, 8'(word >> (8 * i))));
+    end
+    next_byte = (j == 3) ? 8'(exp_read(p + 4)) : 8'(word >> (8 * (j + 1)));
+    if (ack_rise && j == 3 && sure == 0) exp_req_q.push_back('{1'b0, p + 4, 0});
+    if (ack_rise && j == 3 && sure == -1) begin
+      maybe_req = '{1'b0, p + 4, 0};
+      maybe_req_on = 1;
+    end
+    maybe_before = n_maybe_reqs;
+    u_ctrl.edge_before_fall(!ack_rise, k);
+    if (ack_rise) begin
+      u_ctrl.recv_byte(b, 0, j == 3);
+      taken = b == 8'hFF;
+      if (!taken && b != next_byte)
+        fail($sformatf(
+             "%s: next byte %02h, expected %02h (sent) or FF (the target off the bus)",
+             what,
+             b,
+             next_byte
+             ));
+      if (j == 3 && sure == -1 && (n_maybe_reqs != maybe_before) == taken)
+        fail($sformatf("%s: the read at %04h %s, yet the next byte was %02h", what, p + 4,
+                       str_if(taken, "made", "not made"), b));
+      maybe_req_on = 0;
+      cond_outcome(k, taken, what);
+      // the pointer moves on at the ACK slot of byte 3
+      bfm_ptr = p + (((taken && j == 3) || (!taken && j >= 2)) ? 4 : 0);
+    end else begin
+      u_ctrl.send_bits(8'(rnd(256)), 3);
+      bfm_ptr = p + ((j == 3) ? 4 : 0);
+    end
+    u_ctrl.stop_cond();
+    cond_edge_after(what);
+  endtask
+
+  // Another device's transfer, every slot the controller's: its address (R or W), 0..2 bytes, then
+  // bit 7 of the next with SDA rising or falling, 3 bits, STOP. Either outcome: the target stays
+  // off SDA, makes no request and no report, and the pointer stays.
+  task automatic cond_edge_other(input int k, input bit rise);
+    /*verilator no_inline_task*/
+    bit ack;
+    int n_bytes;
+    string what;
+    n_bytes = rnd(3);
+    what = $sformatf("K %0d, another device's transfer, SDA %s in bit 7 of byte %0d", k,
+                     str_if(rise, "rising", "falling"), n_bytes);
+    u_ctrl.start_cond();
+    u_ctrl.send_byte({other_addr(), 1'(rnd(2))}, ack);
+    if (ack) fail($sformatf("%s: another address ACKed", what));
+    for (int i = 0; i < n_bytes; i++) begin
+      u_ctrl.send_bits(8'(rnd(256)), 8);
+      u_ctrl.send_bits(8'(rnd(256)), 1);  // the device's ACK slot, played by the controller
+    end
+    u_ctrl.edge_before_fall(!rise, k);
+    u_ctrl.send_bits(8'(rnd(256)), 3);
+    u_ctrl.stop_cond();
+    n_ignored++;
+    cond_edge_after(what);
+  endtask
+
+  // Idle bus: one clock with SDA falling (START candidate) or, set low while SCL is low, rising
+  // (STOP); 3 bits, STOP. Either outcome: nothing at the ports.
+  task automatic cond_edge_idle(input int k, input bit rise);
+    /*verilator no_inline_task*/
+    u_ctrl.edge_before_fall(!rise, k);
+    u_ctrl.send_bits(8'(rnd(256)), 3);
+    u_ctrl.stop_cond();
+    cond_edge_after($sformatf("K %0d, idle bus, SDA %s", k, str_if(rise, "rising", "falling")));
+  endtask
+
+  // Every K of the sweep in every case; the outcomes the bench sees (partial-word reports of
+  // writes, the byte after a read's ACK) counted per K.
+  task automatic test_cond_edge();
+    /*verilator no_inline_task*/
+    string counts;
+    for (int k = COND_K_LO; k <= COND_K_HI; k++) begin
+      for (int m = 0; m < 4; m++) begin
+        cond_edge_write(k, m, 1);
+        cond_edge_write(k, m, 0);
+      end
+      for (int j = 0; j < 4; j++) begin
+        cond_edge_read(k, j, 1);
+        cond_edge_read(k, j, 0);
+      end
+      for (int i = 0; i < 2; i++) begin
+        cond_edge_other(k, 1);
+        cond_edge_other(k, 0);
+      end
+      cond_edge_idle(k, 1);
+      cond_edge_idle(k, 0);
+    end
+    counts = "";
+    for (int k = COND_K_LO; k <= COND_K_HI; k++)
+      counts = {counts, $sformatf(" %0d:%0d/%0d", k, n_cond_taken[k-COND_K_LO],
+                                  n_cond_data[k-COND_K_LO])};
+    $display(
+        "tb_i2c cond_edge K %0d..%0d cycles at the pins (either outcome %0d..%0d), START-STOP/data seen per K:%s; optional reads made %0d",
+        COND_K_LO, COND_K_HI, COND_K_END - COND_K_UNSURE, COND_K_END + COND_K_UNSURE, counts,
+        n_maybe_reqs);
+    if (n_cond_cases != COND_CASES_PER_K * (COND_K_HI - COND_K_LO + 1))
+      fail($sformatf("%0d cond_edge cases, %0d expected", n_cond_cases,
+                     COND_CASES_PER_K * (COND_K_HI - COND_K_LO + 1)));
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    // all: every part but cut, ring, reset_foreign, start_spike and double_edge
+    // all: every part but cut, ring, reset_foreign, start_spike, double_edge and cond_edge
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("spike_pct=%d", spike_pct)) spike_pct = 30;
     if (!$value$plusargs("txns=%d", num_txns)) num_txns = 60;
@@ -1120,6 +1403,7 @@ module tb_i2c;
     if (test_name == "reset_foreign") test_reset_foreign();
     if (test_name == "start_spike") test_start_spike();
     if (test_name == "double_edge") test_double_edge();
+    if (test_name == "cond_edge") test_cond_edge();
 
     // the responder's store equals the BFM's expectation
     foreach (exp_mem[a]) begin
