@@ -811,7 +811,9 @@ data change, above it a START or STOP. 22 cases per K, each then 3 bits and STOP
   or report.
 
 Each case is followed by a read at the pointer the outcome gives and a word written and read back
-there. The outcomes seen (writes with 1..3 bytes, reads after an ACK) are counted per K.
+there. The outcomes seen (writes with 1..3 bytes, reads after an ACK) are counted per K: on seeds
+1..3 a data change up to K = 51, a START or STOP from 52. Checker covers of the unit instance
+``c_cond_unsure`` 110 and ``c_lost`` 80 on each of seeds 1..3.
 
 Refused context-window reads
 ----------------------------
