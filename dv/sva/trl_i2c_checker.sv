@@ -32,9 +32,9 @@ module trl_i2c_checker
   // The DUT's outputs are compared this many cycles late, so a reaction to an edge never shows
   // before the model's own view of the edge (the two filters may differ by a cycle).
   localparam int unsigned DUT_LAG = 2;
-  // A line is unsure this many cycles after its level in this decoder settles (below).
+  // A line is unsure until it has held FILTER_SAMPLES + UNSURE_HOLD samples (below).
   localparam int unsigned UNSURE_HOLD = DUT_LAG + 2;
-  localparam int unsigned UNSURE_BITS = 4;
+  localparam int unsigned UNSURE_BITS = 6;
   localparam int unsigned WDOG_CYCLES = 1 << 20;
   localparam int unsigned WDOG_SLACK = 8;  // trip window around 2^20, either side
   // cycles from a STOP or repeated START taking effect (COND_HOLD after its SDA edge) to its report
@@ -209,12 +209,13 @@ module trl_i2c_checker
     return f.age < 3'(DUT_LAG);
   endfunction
 
-  // Cycles left of a line's unsure time: from a close change until its level has held `hold`
-  // cycles in this filter (the DUT's has it by then), so the DUT may see one edge more or less.
+  // Cycles left of a line's unsure time, in which the DUT may see one edge more or less: from a
+  // close change until the line has held `hold` samples, a filter's 24 and a margin, so that both
+  // filters have the same level (a pulse this filter rejects may have restarted the DUT's count).
   function automatic logic [UNSURE_BITS-1:0] unsure_step(
-      input logic [UNSURE_BITS-1:0] left, input logic close, input logic valid, input logic level,
-      input logic sample, input logic [UNSURE_BITS-1:0] hold);
-    if (close || (left != '0 && (!valid || sample != level))) return hold;
+      input logic [UNSURE_BITS-1:0] left, input logic close, input logic valid, input logic sample,
+      input logic prev, input logic [UNSURE_BITS-1:0] hold);
+    if (close || (left != '0 && (!valid || sample != prev))) return hold;
     if (left != '0) return left - 1'b1;
     return '0;
   endfunction
@@ -222,6 +223,8 @@ module trl_i2c_checker
   logic  [SYNC_STAGES-1:0] scl_sync_q;
   logic  [SYNC_STAGES-1:0] sda_sync_q;
   logic  [SYNC_STAGES-1:0] sync_fill_q;  // synchronizer stages holding samples taken out of reset
+  logic                    scl_prev_q;  // the filters' samples one cycle back
+  logic                    sda_prev_q;
   filt_t                   scl_filt_q;
   filt_t                   sda_filt_q;
   logic  [UNSURE_BITS-1:0] scl_unsure_q;
@@ -244,6 +247,8 @@ module trl_i2c_checker
   always_ff @(posedge clk_i) begin
     scl_sync_q <= {scl_sync_q[SYNC_STAGES-2:0], i2c_scl_i};
     sda_sync_q <= {sda_sync_q[SYNC_STAGES-2:0], i2c_sda_i};
+    scl_prev_q <= scl_sync_q[SYNC_STAGES-1];
+    sda_prev_q <= sda_sync_q[SYNC_STAGES-1];
   end
 
   always_ff @(posedge clk_i) begin
@@ -269,17 +274,17 @@ module trl_i2c_checker
             scl_unsure_q,
             scl_first_close,
             scl_filt_q.valid,
-            scl_filt_q.level,
             scl_sync_q[SYNC_STAGES-1],
-            UNSURE_BITS'(UNSURE_HOLD)
+            scl_prev_q,
+            UNSURE_BITS'(FILTER_SAMPLES + UNSURE_HOLD)
         );
         sda_unsure_q <= unsure_step(
             sda_unsure_q,
             sda_first_close,
             sda_filt_q.valid,
-            sda_filt_q.level,
             sda_sync_q[SYNC_STAGES-1],
-            UNSURE_BITS'(UNSURE_HOLD + SDA_LAG)
+            sda_prev_q,
+            UNSURE_BITS'(FILTER_SAMPLES + UNSURE_HOLD + SDA_LAG)
         );
       end
       scl_age_q    <= (scl_age == '1) ? scl_age : scl_age + 1'b1;
