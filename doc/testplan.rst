@@ -736,6 +736,17 @@ i2c_reset_foreign  small  a read from another device (the bench playing it) whos
                           on the reset's cycle, banks loaded and the block locked again during
                           the transfer, every frame after against the model; CTRL reads 0 by
                           backdoor and through the pins
+i2c_reset_edge     small  ``rst_ni`` low 4..12 cycles, released N cycles (counted at the pins)
+                          before an SCL fall, an SCL rise and an SDA change with SCL low (tSU;DAT
+                          before the rise) of the other device's read, N 22..29 and two drawn from
+                          20..40 each; before the SDA fall of its START on the idle bus and of the
+                          START of [own address W] STOP, N 24..27 and two drawn each: 42 cases,
+                          the run failing if the measured N miss 24..27 before an SCL edge or
+                          26..27 before an SDA change. ``i2c_sda_oe_o`` 0 in the read, no
+                          register-bus request; the own address ACKed or not (either allowed,
+                          both counted); CTRL and a TEST_PATTERN word read 0 by backdoor, the
+                          word written and read back through the pins after each own-address
+                          case and every third of the others
 i2c_scl_ring       small  zero hold on a ringing SCL fall (back high 8..40 ns from 5..15 ns after
                           it, drawn per fall): CTRL written 0x00000025 with the ring on the fall
                           where bit 2 of byte 0 rises (ACKed, CTRL reads 1); a TEST_PATTERN word
@@ -825,7 +836,7 @@ i2c_*                                      I2C         the pins are the subject;
 i2c_cover, i2c_wdog_high                   I2C,        the transfers under test on the pins, the
                                            backdoor    set-up and checks by backdoor: cost
 i2c_reset_foreign, i2c_scl_ring,           I2C,        the transfers under test on the pins,
-i2c_double_edge                            backdoor    set-up and read-backs by backdoor
+i2c_double_edge, i2c_reset_edge            backdoor    set-up and read-backs by backdoor
 smoke                                      I2C small,  no access but the sweep: the bus engine
                                            backdoor    drives reg_bus, the monitor sees nothing
                                            large

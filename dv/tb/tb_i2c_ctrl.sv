@@ -66,6 +66,15 @@ module tb_i2c_ctrl (
   int pause_fall = -1;
   bit pause_low = 0;
   int pause_cycles = 0;
+  // pause_ofs: the edge after a pause comes this long after the core clock edge that ends it, not
+  // on it. pause_sda >= 0: the controller's SDA in a paused SCL-low phase until its setup change
+  // (else the drawn zero-hold value), so the bench knows whether that change moves SDA.
+  realtime pause_ofs = 0.0;
+  int pause_sda = -1;
+  // start_delay: a START's SDA falls this long after start_cond is called (its phase against the
+  // core clock); with start_after_reset it does not wait tBUF after the reset's release.
+  realtime start_delay = 0.0;
+  bit start_after_reset = 0;
   // Every START and repeated START (cut_byte's too) with start_spike_on: tHD;STA exactly T_HD_STA,
   // a T_SPIKE spike on SDA from start_spike_ofs after the SDA fall (drawn from START_SPIKE_MIN..MAX
   // when negative). Off, no numbers are drawn for it.
@@ -245,8 +254,10 @@ module tb_i2c_ctrl (
   task automatic pause();
     /*verilator no_inline_task*/
     in_pause = 1;
+    if (pause_low && pause_sda >= 0) sda_ctl = 1'(pause_sda);
     repeat (pause_cycles) @(posedge clk_i);
     in_pause = 0;
+    if (pause_ofs > 0.0) #(pause_ofs);
   endtask
 
   // Stretch of the controller's own low time: SCL rises T_EDGE_OFS after the first core clock
@@ -328,7 +339,8 @@ module tb_i2c_ctrl (
 
   task automatic start_cond();
     /*verilator no_inline_task*/
-    if ($realtime < free_at) #(free_at - $realtime);
+    if (!start_after_reset && $realtime < free_at) #(free_at - $realtime);
+    if (start_delay > 0.0) #(start_delay);
     busy = 1;
     sda_ctl = 1'b0;
     start_hold();
