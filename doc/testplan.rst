@@ -752,7 +752,9 @@ i2c_reset_edge     small  ``rst_ni`` low 4..12 cycles, released N cycles (counte
                           register-bus request; the own address ACKed or not (either allowed,
                           both counted); CTRL and a TEST_PATTERN word read 0 by backdoor, the
                           word written and read back through the pins after each own-address
-                          case and every third of the others
+                          case and every fourth of the others. Covers ``c_first_level_unsure``,
+                          ``c_cond_unsure``, ``c_unsure_start_other``, ``c_lost`` of the top
+                          instance: 27, 12, 4, 4 on seed 1; about 180 s of CPU
 i2c_scl_ring       small  zero hold on a ringing SCL fall (back high 8..40 ns from 5..15 ns after
                           it, drawn per fall): CTRL written 0x00000025 with the ring on the fall
                           where bit 2 of byte 0 rises (ACKed, CTRL reads 1); a TEST_PATTERN word

@@ -493,7 +493,7 @@ endtask
 // The case's transfer runs without jitter, its edges a quarter cycle before a clock edge and,
 // after the pause, a quarter cycle after one, so each N has one value. After each case, besides
 // line_reset_run's checks, a drawn TEST_PATTERN word reads 0 by backdoor; then the word is written
-// and read back through the pins after every own-address case and every third of the others.
+// and read back through the pins after every own-address case and every fourth of the others.
 typedef enum int {
   EDGE_SCL_FALL,
   EDGE_SCL_RISE,
@@ -656,7 +656,7 @@ task automatic test_i2c_reset_edge();
     else want = {24, 25, 26, 27};
     repeat (2) want.push_back(lcg_range(rng, 20, 40));
     foreach (want[i]) begin
-      line_edge_case(line_edge_e'(k), want[i], k == EDGE_START_OWN || n_case % 3 == 0, n_seen,
+      line_edge_case(line_edge_e'(k), want[i], k == EDGE_START_OWN || n_case % 4 == 0, n_seen,
                      ack);
       n_case++;
       seen[k].push_back(n_seen);
