@@ -559,7 +559,8 @@ sampling phase and input thresholds between 30 and 70 %. L1 to L3 are met by the
      - A START within about 60 ns of the end of reset is not seen.
      - note
      - Stated (Slow control).
-     - none
+     - ``unit_i2c`` part ``reset_start`` (a START 20..40 cycles after the release, either
+       outcome between 22 and 27); ``small/i2c_reset_edge``
 
 Checked and found sound on the model with a 64-cycle window (not repeated at 48 cycles but for
 L3's case): full transfers
