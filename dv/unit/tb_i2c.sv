@@ -948,6 +948,34 @@ module tb_i2c;
     n_scl_edges_lost += lost;
   endtask
 
+  // The data bytes of another device's read that spell [own address W] [pointer 0x0008] [word
+  // 0x03A55A01]: a target that joined it would write CTRL.
+  function automatic void foreign_data(output logic [7:0] data[$]);
+    logic [7:0] own_w;  // a queue's concatenation takes its operands as elements
+    own_w = {own_addr, 1'b0};
+    data = {own_w, 8'h00, 8'h08, 8'h01, 8'h5A, 8'hA5, 8'h03};
+  endfunction
+
+  // Cycles with SDA pulled by the target, until done.
+  task automatic count_oe(ref bit done, ref int n_oe);
+    /*verilator no_inline_task*/
+    while (!done) begin
+      @(posedge clk);
+      if (sda_oe !== 1'b0) n_oe++;
+    end
+  endtask
+
+  // Controller SCL edges the target's filter has not passed.
+  function automatic int scl_unseen();
+    return u_ctrl.n_scl_edges - n_scl_edges_seen;
+  endfunction
+
+  function automatic void check_edges_kept(input string what, input int unseen_before);
+    if (scl_unseen() != unseen_before)
+      fail($sformatf("%s: %0d SCL edges lost over the reset on the idle bus", what,
+                     scl_unseen() - unseen_before));
+  endfunction
+
   // A read from another device (the bench playing it) whose data bytes spell [own address W]
   // [pointer 0x0008] [word 0x03A55A01], with a reset in the slot opened by fall number fall of that
   // transfer (other_read_txn), in its SCL-high phase or its low one: the target stays off SDA,
@@ -957,11 +985,9 @@ module tb_i2c;
                                     input int n_low, input int tail = 100);
     /*verilator no_inline_task*/
     logic [7:0] data[$];
-    logic [7:0] own_w;
     bit done;
     int n_oe;
-    own_w = {own_addr, 1'b0};
-    data = {own_w, 8'h00, 8'h08, 8'h01, 8'h5A, 8'hA5, 8'h03};
+    foreign_data(data);
     u_ctrl.pause_fall = u_ctrl.n_falls + fall;
     u_ctrl.pause_low = low;
     u_ctrl.pause_cycles = offset + n_low + tail;
@@ -973,10 +999,7 @@ module tb_i2c;
         done = 1;
       end
       reset_in_pause(offset, n_low, tail);
-      while (!done) begin
-        @(posedge clk);
-        if (sda_oe !== 1'b0) n_oe++;
-      end
+      count_oe(done, n_oe);
     join
     u_ctrl.pause_fall = -1;
     if (n_oe != 0)
@@ -1086,7 +1109,7 @@ module tb_i2c;
     p = 4 * rnd(64);
     random_data(data, 4);
     word = {data[3], data[2], data[1], data[0]};
-    scl_unseen_before = u_ctrl.n_scl_edges - n_scl_edges_seen;
+    scl_unseen_before = scl_unseen();
     reset_before(n, 4 + rnd(9), rel);
     done = 0;
     n_oe = 0;
@@ -1107,10 +1130,7 @@ module tb_i2c;
         u_ctrl.stop_cond();
         done = 1;
       end
-      while (!done) begin
-        @(posedge clk);
-        if (sda_oe !== 1'b0) n_oe++;
-      end
+      count_oe(done, n_oe);
     join
     start_pins(rel, n, what, n_pins);
     settle(what);
@@ -1137,9 +1157,7 @@ module tb_i2c;
     point_rstart(p);
     read_txn(4, 1);
     settle($sformatf("%s, read back", what));
-    if (u_ctrl.n_scl_edges - n_scl_edges_seen != scl_unseen_before)
-      fail($sformatf("%s: %0d SCL edges lost over the reset on the idle bus", what,
-                     u_ctrl.n_scl_edges - n_scl_edges_seen - scl_unseen_before));
+    check_edges_kept(what, scl_unseen_before);
     n_resets++;
   endtask
 
@@ -1150,7 +1168,6 @@ module tb_i2c;
   task automatic reset_start_foreign(input int n);
     /*verilator no_inline_task*/
     logic [7:0] data[$];
-    logic [7:0] own_w;
     bit done;
     int n_oe;
     int n_pins;
@@ -1159,9 +1176,8 @@ module tb_i2c;
     longint rel;
     string what;
     what = $sformatf("START %0d cycles after a reset, another device's read", n);
-    own_w = {own_addr, 1'b0};
-    data = {own_w, 8'h00, 8'h08, 8'h01, 8'h5A, 8'hA5, 8'h03};
-    scl_unseen_before = u_ctrl.n_scl_edges - n_scl_edges_seen;
+    foreign_data(data);
+    scl_unseen_before = scl_unseen();
     reset_before(n, 4 + rnd(9), rel);
     done = 0;
     n_oe = 0;
@@ -1170,10 +1186,7 @@ module tb_i2c;
         u_ctrl.other_read_txn(other_addr(), data);
         done = 1;
       end
-      while (!done) begin
-        @(posedge clk);
-        if (sda_oe !== 1'b0) n_oe++;
-      end
+      count_oe(done, n_oe);
     join
     start_pins(rel, n, what, n_pins);
     if (n_oe != 0) fail($sformatf("%s: i2c_sda_oe_o 1 for %0d cycles", what, n_oe));
@@ -1186,9 +1199,7 @@ module tb_i2c;
     point_rstart(p);
     read_txn(4, 1);
     settle($sformatf("%s, own transfers after it", what));
-    if (u_ctrl.n_scl_edges - n_scl_edges_seen != scl_unseen_before)
-      fail($sformatf("%s: %0d SCL edges lost over the reset on the idle bus", what,
-                     u_ctrl.n_scl_edges - n_scl_edges_seen - scl_unseen_before));
+    check_edges_kept(what, scl_unseen_before);
     n_resets++;
   endtask
 
