@@ -355,6 +355,34 @@ first-level flag left out of the filter's edge) is argued to change nothing at t
 edges come only before the first level, when an SDA edge can at most open a STOP candidate in
 idle.
 
+I2C checker, either outcome where the target may decide a cycle off (first levels out of reset,
+the START/STOP window's end). The checker before it (0f81b81) fails the new runs on the RTL, which
+follows Slow control: ``small/i2c_reset_edge`` seed 1 stops at case 3 (SCL fall, N = 24) with
+``a_first_level_decidable``, and with the error limit raised fails 23 of its 42 cases, exactly
+those with N 24..27, in all five kinds; ``unit_i2c`` parts ``reset_foreign`` (releases 23..26
+cycles before the ACK slot ends), ``reset_start`` (N 22..25) and ``cond_edge`` (K 50..54, 110
+cases a seed, ``a_cond_decidable``) fail seeds 1..3. The present checker passes them all, with the
+rest of ``unit_i2c`` (24 runs) and the small top's I2C line, partial, spike and cover tests.
+Read-only review of the checker, with a scratch bench that runs trl_i2c_target with its reset
+or SDA or SCL input 0..2 cycles off the checker's: resets at every cycle 0..4,600 of another
+device's transfer (8 x 4,601), 1,700 single-edge window cases, 45 second-edge cases and 21
+watchdog cases pass; a START whose SDA fall rings at the first level (a pulse the checker's filter
+rejects restarts a later filter's count) failed ``a_ack_own`` until the unsure time was made to
+last until the line has held 28 samples (32 for SDA): 420 replays then pass; a second SDA edge at
+the SCL fall that ends the first's window fails, as before the mend (README, Known issues).
+Probe on scratch copies of the filter (first level a cycle later, earlier, later on one line, a
+register stage before the synchronizer): the unit parts, an extended ``reset_foreign`` and the
+probe's own reset and window sweeps pass with the checker's first form, efaed6e (the filter's own bound assertions
+``a_first_level_due`` and ``a_first_level_run`` fail, as they should for a changed RTL); 19
+faults in trl_i2c_filter and trl_i2c_target: none that the earlier checker catches gets past
+efaed6e outside the earlier one's band of undecided cases; a window 47, 49 or 50 cycles long or SDA 6 cycles behind
+SCL passes efaed6e and the earlier checker (outside that band) and fails the target's bound
+assertions ``a_cond_after_hold`` and ``a_cond_on_last``. The probe ran on the checker before the
+28-sample unsure time; its four reset faults (the target out of reset in a receive state, a low
+first level taken as a fall, a first level after 20 samples, the synchronizer's reset value
+counted) were run again on the present checker with parts ``reset_foreign`` and ``reset_start``
+(seed 1): the checker fails the first two in both, the last two in ``reset_start``.
+
 CI time
 =======
 

@@ -206,7 +206,28 @@ Weaknesses found:
   decide otherwise (a line changing within 2 samples of its first level out of reset, an SCL
   fall within 2 cycles of the 48-cycle window's end); where that may leave a transfer to the
   target's own address started or not, it checks no SDA drive, request or report of that
-  transfer until the next START or STOP.
+  transfer until the next START or STOP (the unit bench's parts `reset_start` and `cond_edge`
+  check those transfers' outcomes themselves; the top-level `i2c_reset_edge` only counts the
+  own address's ACKs). It still fails a target a cycle off where an SDA edge within 2 cycles of
+  an SCL edge decides a condition outside Fast-mode Plus timing: a second SDA edge at the SCL
+  fall that ends the first's window (run on a scratch bench with the target's SDA input a cycle
+  late; the checker before this mend fails it too) and, by reasoning, not run, an SDA change 5
+  to 10 ns before an SCL rise.
+- At the end of the START/STOP window the target is a cycle ahead of the checker's reading of
+  Slow control: with the SCL fall 52 cycles after the SDA edge at the pins (the 48th cycle of
+  the window in the filtered view) it takes a START or STOP, the checker's own decoder a data
+  change (`unit_i2c` part `cond_edge`); inside the 2-cycle band either is accepted, at every
+  window, so a window 1 or 2 cycles long or short, or SDA seen 6 cycles behind SCL, passes the
+  checker (fault probe, Sign-off figures); the target's bound assertions `a_cond_after_hold` and
+  `a_cond_on_last` fail it.
+- `i2c_reset_edge` writes and reads a word through the pins after every own-address case and
+  every fourth of the others (CPU); a fault the target makes in the other cases shows only to the
+  bound checkers and the backdoor reads before the next case's reset. Its edges sit a quarter
+  cycle after a clock edge, `cond_edge`'s half a cycle, `reset_start`'s at a drawn phase.
+- `unit_i2c` part `reset_foreign` counts SCL edges lost over a reset and cannot tell the rise
+  still in the filter from the fall that ends a short held phase, so its lower bound on the lost
+  fall is weak. The unit bench's PASS line counts its own checks only: a run with the simulator's
+  error limit raised passes over a failed assertion (the make targets stop at the first).
 - An ABORT or QUARANTINE of the target requested on an orbit-boundary step's own cycle: the
   design checks it before the FSM's transition (no SWAP), so `ctx_abort_step`'s branch for the
   other reading the specification allows (SWAP, the ABORT refused, the QUARANTINE a plain one)
