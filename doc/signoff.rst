@@ -9,13 +9,14 @@ the commit that gave it; the headline figures and the one list of known issues a
 Tests and targets
 =================
 
-Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit ec0f9b6): lint and
-elab clean on both builds, ``model-test`` 410 of 410, ``make formal`` 17 of 17 in 575 s, unit
-benches 27 of 27 (trl_pack N = 12, 4, 3 and trl_i2c ``all``, ``cut``, ``ring``,
-``reset_foreign``, ``start_spike``, ``double_edge``, three seeds each, instrumented), top level
-**249 of 249 runs passed** (``dv/tb/tests.txt``, 184 small, 65 large, 6,216 s of simulator CPU),
+Figures of this landing's clean-clone CI run (``.ci/run``, empty HOME, commit 0f25d5f): lint and
+elab clean on both builds, ``model-test`` 410 of 410, ``make formal`` 17 of 17 in 273 s, unit
+benches 33 of 33 (trl_pack N = 12, 4, 3 and trl_i2c ``all``, ``cut``, ``ring``,
+``reset_foreign``, ``reset_start``, ``start_spike``, ``double_edge``, ``cond_edge``, three seeds
+each, instrumented), top level **250 of 250 runs passed** (``dv/tb/tests.txt``, 185 small, 65
+large, 3,179 s of simulator CPU),
 every frame of every run against the model, no known failure; ``make mutants`` 41 killed, 1
-equivalent, 1 waived, 0 survived; coverage lines 822/858, branches 579/596, cover bins 894 hit, 5
+equivalent, 1 waived, 0 survived; coverage lines 822/858, branches 579/596, cover bins 902 hit, 5
 excluded, 0 neither hit nor excluded.
 
 .. csv-table::
@@ -209,15 +210,15 @@ Coverage
 ========
 
 ``make coverage`` (in CI; the test list's runs are its runs) merges the coverage files of the
-249 runs of both builds and the unit benches' runs with verilator_coverage and sums its
+250 runs of both builds and the unit benches' runs with verilator_coverage and sums its
 design-unit report per unit (``dv/cov/cov_units.py``); verilator_coverage's own points (``line``:
 blocks, ``branch``: arms). Exclusions, each with its reason: ``dv/cov/cov_waivers.vlt`` (constant
 functions evaluated at elaboration only, among them trl_ctx_check's CRC and range-mask tables; the
 deficit clamps the Packer section's bound keeps out of reach). A unit, the total or the cover bins
 below goal pass only as a listed miss (``miss`` lines of ``dv/cov/waivers.txt``), printed as one.
 The sums leave out the bench code of ``dv/sva`` (checkers, formal properties and, from this
-landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of ec0f9b6 (the same
-figures as ecff84b's):
+landing, the bound assertion modules ``trl_*_sva``). Clean-clone CI run of 0f25d5f (the same
+figures as ec0f9b6's and ecff84b's):
 
 .. csv-table::
    :header-rows: 1
@@ -238,7 +239,7 @@ figures as ecff84b's):
 Cover bins (the context cross, 336 bins: commit state x the target quarantined or not x fc class x
 clear busy x training, since which bank an active target reads is fixed by the commit state and
 checked by ``a_view_bank``; the register cross, 360 bins; the bound checkers' cover properties):
-in the CI run of ec0f9b6 **894 hit, 5 excluded** (the unit I2C bench's copies of the
+in the CI run of 0f25d5f **902 hit, 5 excluded** (the unit I2C bench's copies of the
 register-map and backdoor covers, which only the top has), **0 neither hit nor excluded**; the
 I2C checker's cut covers (``c_cut_bits``, ``c_cut_byte0``, ``c_cut_byte3``) are hit by
 ``i2c_cut`` and the unit bench's ``cut`` part. At 36b9bc7 three bins were left that earlier runs
@@ -387,11 +388,18 @@ CI time
 =======
 
 Aim: ``make ci`` in half an hour; hard limit 120 minutes on a CI machine that may have 2 cores.
-This landing's clean-clone ``.ci/run`` (empty HOME, commit ec0f9b6, 8 cores, nothing heavy
-beside it): **2,097 s (35.0 minutes), 11,185 s of CPU** (user + sys of ``time``); checks and bench
-builds to 1,006 s (formal 575 s), test list (249 runs, 6,216 s of simulator CPU) with the unit
-runs to 1,866 s, coverage report and mutants (207 s) to the end. The aim is missed; on 2 cores at
-least 5,593 s (93 minutes) from the CPU time, estimated, not measured. The run of ecff84b, beside
+This landing's clean-clone ``.ci/run`` (empty HOME, commit 0f25d5f, 8 cores, nothing heavy
+beside it): **1,055 s (17.6 minutes), 5,554 s of CPU** (user + sys of ``time``); checks and bench
+builds to 443 s (formal 273 s), test list (250 runs, 3,179 s of simulator CPU) with the unit runs
+to 933 s, coverage report and mutants to 1,051 s. The aim is met on 8 cores; on 2 cores at least
+2,777 s (46 minutes) from the CPU time, estimated, not measured. Against the run of ec0f9b6 below
+(the same list but ``i2c_reset_edge``) each run took about half the CPU (``small/i2c_ops`` 281 s
+against 578 s): the machine, not the list.
+
+The run of ec0f9b6 (empty HOME, 8 cores, nothing heavy beside it): 2,097 s (35.0 minutes),
+11,185 s of CPU; checks and bench builds to 1,006 s (formal 575 s), test list (249 runs, 6,216 s
+of simulator CPU) with the unit runs to 1,866 s, coverage report and mutants (207 s) to the end;
+on 2 cores at least 93 minutes estimated. The run of ecff84b, beside
 the whole small top's ``make synth`` and a fault probe's builds: 2,494 s, 11,386 s of CPU.
 
 This landing's clean-clone ``.ci/run`` (empty HOME, commit bc12e46, 8 cores, beside trl_regarray's

@@ -93,12 +93,12 @@ Per-requirement figures, detail and notes: [Sign-off figures](doc/signoff.rst).
 
 | figure | measured | make target, commit |
 |---|---|---|
-| tests | this landing (ec0f9b6, clean clone): top level 249 of 249 runs passed (184 small, 65 large), every frame against the model (6,216 s of simulator CPU); `model-test` 410 of 410; unit benches 27 of 27 (trl_pack 9, trl_i2c 18: six parts, three seeds); lint and elab clean on both builds; known failures: none; `make test-long` (large build through the I2C pins) 3 of 3 (4,596 s of simulator CPU) | `make ci`, ec0f9b6; `make test-long`, ecff84b |
-| accuracy | 100 % of latents within 1 LSB of the double path (172,512 of 172,512 in each of seeds 1 and 2; target 99.5 %), on the SIGNED context rule of the test plan's generator rules, threshold 0, with the accuracy test's calibration (Test plan, Tests: accuracy) | `make test` (`large/accuracy`), ec0f9b6 |
-| coverage | lines 822/858, 95.8 %; branches 579/596, 97.1 %; every unit 90 % or more (trl_ctx 97.0 / 95.5 %, trl_i2c with the register file 96.1 / 96.0 %, shared logic 91.1 % of lines); cover bins 894 hit, 5 excluded (with reasons), 0 listed misses, 0 neither | `make coverage`, ec0f9b6 |
-| formal | 17 of 17 PASS, 575 s in CI; the two long proofs PASS, 72 s and 220 s, on the RTL of 225003e, not rerun | `make formal`, ec0f9b6; `make formal-ctx-long`, RTL of 225003e |
-| mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived, 0 without a verdict, in the clean-clone CI (8 jobs, 207 s); three drawn lines not rows (Known issues) | `make mutants` in `.ci/run`, ec0f9b6 |
-| CI time | this landing (ec0f9b6): 2,097 s (35.0 minutes) on 8 cores, 11,185 s of CPU (checks and bench builds 1,006 s, list and unit runs to 1,866 s, report and mutants about 230 s); aim half an hour: missed | `.ci/run` on a clean clone, ec0f9b6 |
+| tests | this landing (0f25d5f, clean clone): top level 250 of 250 runs passed (185 small, 65 large), every frame against the model (3,179 s of simulator CPU); `model-test` 410 of 410; unit benches 33 of 33 (trl_pack 9, trl_i2c 24: eight parts, three seeds); lint and elab clean on both builds; known failures: none; `make test-long` (large build through the I2C pins) 3 of 3 (4,596 s of simulator CPU) | `make ci`, 0f25d5f; `make test-long`, ecff84b |
+| accuracy | 100 % of latents within 1 LSB of the double path (172,512 of 172,512 in each of seeds 1 and 2; target 99.5 %), on the SIGNED context rule of the test plan's generator rules, threshold 0, with the accuracy test's calibration (Test plan, Tests: accuracy) | `make test` (`large/accuracy`), 0f25d5f |
+| coverage | lines 822/858, 95.8 %; branches 579/596, 97.1 %; every unit 90 % or more (trl_ctx 97.0 / 95.5 %, trl_i2c with the register file 96.1 / 96.0 %, shared logic 91.1 % of lines); cover bins 902 hit, 5 excluded (with reasons), 0 listed misses, 0 neither | `make coverage`, 0f25d5f |
+| formal | 17 of 17 PASS, 273 s in CI; the two long proofs PASS, 72 s and 220 s, on the RTL of 225003e, not rerun | `make formal`, 0f25d5f; `make formal-ctx-long`, RTL of 225003e |
+| mutants | 43 rows (30 of the first draw, 13 of the second, over the RTL changed to 7f61267): 41 killed, 1 equivalent, 1 waived, 0 survived, 0 without a verdict, in the clean-clone CI (8 jobs, report and mutants 118 s); three drawn lines not rows (Known issues) | `make mutants` in `.ci/run`, 0f25d5f |
+| CI time | this landing (0f25d5f): 1,055 s (17.6 minutes) on 8 cores, 5,554 s of CPU (checks and bench builds 443 s, list and unit runs to 933 s, report and mutants to 1,051 s); aim half an hour: met on 8 cores | `.ci/run` on a clean clone, 0f25d5f |
 | synthesis | full-size large top: 2,839,589 cells, 357,252.6 um2, TMR check PASS (796 registers), data-path WNS -1,187.0 ps at WC (a miss, not placed); small top: 811,790 cells, 110,841.1 um2, TMR check PASS (363 registers), data-path WNS +307.1 ps at WC | `make synth SYN_UNITS=trl_top ABC_AREA=1` and `make -C syn synth-datapath`, 80a0b72; `make synth SYN_BUILD=small` and `synth-datapath`, 938d569 |
 | layout | 15 small blocks routed clean (trl_fc, trl_i2c_target (its line-conditioning mend: 2,762 cells, setup WNS +1462.2 ps at WC and +1731.4 ps at BC, hold +18.8 ps, 0 DRC, e886210), trl_ctx_clear, trl_ctx_commit, trl_ctx_scrub, trl_ctx_scrub_staging, trl_ctx_acc, trl_pack_lane, trl_pack, trl_fmt, trl_health, trl_regfile_cal, trl_regfile_read, trl_in_module, trl_mac_l1 at 44,259 cells): every net routed, 0 DRC, setup WNS +541.1 ps or more at WC, hold WNS +1.7 ps or more (trl_regfile_read's second attempt: 13,116 cells, +1228.0 / +1673.5 ps, hold +19.3 ps); trl_mac_l2 and trl_regarray not routed | `make pnr`, e886210 (trl_i2c_target), 3472a6e, 5dcd56a, c3c550b, eddc6cd, 5e6860c, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module), f42bdfd (trl_regfile_read) (trl_pack_lane 1b446e5) |
 | netlist tests | whole small top through its ports (lock, BCR, LINK_RESET, ORBIT_LEN over I2C): on the netlist of 938d569 (812 k cells) X-start **fails** (`alarm_o` unknown on cycles 17 to 24 after reset: the packer's triplicated allocation registers load unknown descriptor values, Known issues), upsets not run; on that of 5dcd56a (813 k cells, the I2C target before its present line conditioning) X-start pass (17,538 copy flops and every output known, 5,398 cycles), 24 one-copy upsets pass, the two-copy control (ORBIT_LEN) changes outputs in 8 cycles; X-start and one-cycle upsets pass on routed trl_fc, trl_i2c_target, trl_ctx_clear, trl_health, trl_ctx_commit, trl_pack, trl_fmt, trl_ctx_acc (trl_health and trl_pack weak; trl_i2c_target of e886210 under I2C transfers to its address: 300 copy flops, 300 upsets, outputs changed in 821 of 53,585 cycles); routed trl_in_module: X-start **fails** (`act_o` unknown from cycle 800 under random phase-control inputs, cause not confirmed); `gls-port` 231 frames, 0 mismatches; `gls-top-port` not run on the netlist | `make gls-top-xstart`, netlist of 938d569, bench ecff84b; `make gls-top-xstart`, `gls-top-upset`, netlist of 5dcd56a; `make gls`, e886210 (trl_i2c_target, bench 1a4ff3e), 3472a6e, 5dcd56a, 865e29a (trl_ctx_acc), e4ca495 (trl_in_module); bench 200c17b (a0ee9a9 for trl_health's upsets, 7f61267 for trl_ctx_acc and trl_in_module) |
@@ -184,10 +184,10 @@ Not yet built or not yet run:
 Failing tests (`dv/tests/known_fail.txt`): none.
 
 Missed or unmeasured targets:
-- CI time on 2 cores: not measured; at least 93 minutes from this landing's CPU time (11,185 s),
-  inside the 120-minute limit, not well inside it; the I2C tests through the pins take most of the
-  list's CPU (`small/i2c_ops` 578 s in the run of ecff84b). The half-hour aim was missed on 8 cores
-  (35 minutes).
+- CI time on 2 cores: not measured; at least 46 minutes from this landing's CPU time (5,554 s,
+  half that of the run of ec0f9b6 on the same list but one test: the machine, not the list),
+  inside the 120-minute limit, not inside the half-hour aim; the I2C tests through the pins take
+  most of the list's CPU (`small/i2c_ops` 281 s, `small/i2c_reset_edge` 183 s).
 - `make pnr`, the full-size timing and the netlist tests: above.
 
 Weaknesses found:
