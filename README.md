@@ -312,6 +312,9 @@ Weaknesses found:
   planted fault; the one such property (trl_ctx_check's result latency) is written with `$past`.
 - Formal rests on written arguments in three places, and the Packer section's carpool reference
   was read in summary only (Sign-off figures, Formal).
+- The closing comment of `dv/cov/waivers.txt` (a hand merge of 839622a's coverage: 875 hit) and
+  the `result` column of `dv/mutants/mutants.tsv` (lines of earlier `make mutants` runs) are
+  records of earlier runs that no target reads; this landing's figures are in Sign-off figures.
 - `duplicates` lists same-shape pairs (triplicated registers, port lists, test tables, model
   self-tests), the formal harnesses' reset and lock, a block shared by the trl_ctx and trl_mac
   checkers; not reworked.
